@@ -1,0 +1,725 @@
+Cornsilk-RedBox interface specification
+=======================================
+
+Cornsilk-RedBox joins non-redundant devices to an HSR ring (IEC 62439-3, clause 5). It has two ring
+ports (A and B), an interlink toward the non-redundant LAN and a host port toward the local CPU, all
+8-bit AXI4-Stream, and an AXI4-Lite register slave. This document states what is seen at those ports
+and registers. Where it and any other document disagree, this one decides.
+
+We number the ports 0 (ring A), 1 (ring B), 2 (interlink) and 3 (host). Every counter index, mask
+bit and register field below uses that numbering.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 333 MHz, and one synchronous active-low reset, ``rst_n``. There
+is no other clock domain, so a reset of the block's only domain is a reset of everything, and the
+rest of this section describes it.
+
+While ``rst_n`` is low, every ``s_*_tready`` is low, every ``m_*_tvalid`` is low and the AXI4-Lite
+slave accepts nothing. Every register takes its reset value and every counter clears.
+
+After ``rst_n`` rises:
+
+* The AXI4-Lite slave accepts a transfer from the first cycle. Register writes made during the init
+  walk take effect as usual.
+* The table RAMs are not reset. An init walk writes every history, node and proxy entry invalid. It
+  takes 256 cycles. ``STATUS.init_done`` reads 1 and every ``s_*_tready`` may rise from the end of the
+  walk. Neither happens before cycle 256 after reset ends, and both have happened by cycle 300.
+* When ``tready`` rises, each input discards beats up to and including the first beat with
+  ``tlast``. That frame is counted as a truncation (``RX_TRUNC``) and raises no other event, even
+  when the port was idle, because the MAC is usually inside a frame by then.
+* Every output first sends one beat with ``tdata`` 0, ``tlast`` 1 and ``tuser`` 1, and only then its
+  first frame. A receiver that was inside a frame when reset hit ends that fragment as bad. A
+  receiver discards everything up to and including this beat. The beat is in no counter.
+* The reboot interval starts (see `Reboot interval`_).
+
+An output that was inside a frame when ``rst_n`` fell stops in the middle of it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - 333 MHz clock
+   * - ``rst_n``
+     - in
+     - synchronous reset, active low
+   * - ``s_ring_a_*``, ``s_ring_b_*``, ``s_inter_*``, ``s_host_*``
+     - in
+     - AXI4-Stream: ``tdata[7:0]``, ``tvalid``, ``tready``, ``tlast``, ``tuser``. ``tuser`` is
+       sampled on the ``tlast`` beat only and means the MAC found a bad FCS.
+   * - ``m_ring_a_*``, ``m_ring_b_*``, ``m_inter_*``, ``m_host_*``
+     - out
+     - AXI4-Stream of the same shape. ``tuser`` on the ``tlast`` beat tells the MAC to send the
+       frame with a bad FCS.
+   * - ``s_axil_*``
+     - in/out
+     - AXI4-Lite slave, 12-bit byte address, 32-bit data, ``awprot`` and ``arprot`` ignored
+   * - ``irq``
+     - out
+     - level interrupt, high while any enabled interrupt status bit is set
+
+Frames on the streams carry no preamble and no FCS. A 1 Gb/s MAC moves one byte every 8/3 cycles,
+so at line rate ``tvalid`` is high three cycles in eight and a frame is followed by 24 byte times
+(64 cycles) of preamble, FCS and inter-frame gap.
+
+The ring and interlink inputs keep ``tready`` high after the init walk and never stall. The host
+input may deassert ``tready`` at any beat, and the host may pause ``tvalid`` anywhere. Outputs may
+pause ``tvalid`` inside a frame when the next word has not arrived yet, and every output honours
+``tready`` at every beat.
+
+Frame formats
+-------------
+
+Stream length
+~~~~~~~~~~~~~
+
+The length of a frame is the number of beats from DA to the last byte, with no FCS. The minimum
+is 60 bytes. An input frame of more than 1,536 bytes is truncated (see `Errors`_).
+
+HSR tag
+~~~~~~~
+
+The HSR tag is six bytes: EtherType 0x892F, a 16-bit path word and a 16-bit sequence number, all
+big-endian. It follows SA, or the VLAN tag (0x8100 and TCI) when there is one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path word bits
+     - Field
+   * - 15:13
+     - NetId
+   * - 12
+     - LanId, 0 on ring A and 1 on ring B
+   * - 11:0
+     - LSDU size: the frame length less 14, less 4 more with a VLAN tag (the bytes from the path
+       word to the end of the frame)
+
+Only the ring ports parse an HSR tag. On the interlink and host ports 0x892F is an ordinary
+EtherType.
+
+Parse window and header fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision for a frame is taken on its first 24 bytes (bytes 0 to 23): DA, SA, the VLAN TCI when
+bytes 12 and 13 are 0x8100, the HSR tag, and the payload EtherType (the type after the VLAN and HSR
+tags). A frame is multicast when bit 0 of DA byte 0 is set, and broadcast when DA is all ones. A
+supervision frame is a tagged ring frame whose payload EtherType is 0x88FB.
+
+Length prediction
+~~~~~~~~~~~~~~~~~
+
+A frame from the interlink that gains an HSR tag must carry a correct LSDU size before its tail has
+arrived. For the payload types below the length is read inside the parse window. With ``h`` equal
+to 14, or 18 with a VLAN tag, the predicted length is the larger of 60 and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload EtherType
+     - Predicted length
+   * - 0x0800 IPv4
+     - ``h`` + total length (payload bytes 2 and 3)
+   * - 0x86DD IPv6
+     - ``h`` + 40 + payload length (payload bytes 4 and 5)
+   * - 0x0806 ARP
+     - ``h`` + 28
+   * - 0x88B8 GOOSE, 0x88BA SV
+     - ``h`` + length (payload bytes 2 and 3)
+   * - 0x88F7 PTP
+     - ``h`` + messageLength (payload bytes 2 and 3)
+   * - below 0x0600 (802.3 length)
+     - ``h`` + that length
+
+A predicted length over 1,536, or any other type, leaves the length unknown. A frame with an unknown
+length that gains a tag is held until complete (see `Egress queues`_).
+
+Supervision frame
+~~~~~~~~~~~~~~~~~
+
+A supervision frame has DA 01-15-4E-00-01-XX (XX from ``SUP_DA``), SA the sender's MAC, an HSR tag,
+EtherType 0x88FB, a 16-bit word of SupPath (bits 15:12, 0) and SupVersion (bits 11:0, 1), a 16-bit
+supervision sequence number, TLV type 23 length 6 with the node's or proxy's MAC, for a proxy TLV
+type 30 length 6 with the RedBox MAC, TLV type 0 length 0, and zero padding to 60 bytes before the
+tag is counted.
+
+Forwarding
+----------
+
+Every frame of 24 bytes or more gets a decision on its header. The decision names the outputs the
+frame goes to, or a single drop reason. The fixed rules below come first. A classifier action
+(`Classifier`_) then applies, then the mode bits and the reboot interval, then duplicate discard.
+The reason counted for a dropped frame is the first that applies in the order of the table in
+`Errors`_.
+
+Ring frames with an HSR tag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A frame whose SA is this node's MAC or a proxy's MAC came back around the ring and is removed.
+  A proxy that is still provisional (see `Proxy table`_) removes it only when its SA is not a known
+  ring node.
+* Otherwise it is forwarded to the other ring port, unless DA is this node or a proxy.
+* It is delivered to the host if DA is this node or multicast.
+* It is delivered to the interlink if DA is a proxy, multicast, or a unicast address not known as a
+  ring node.
+* A supervision frame is forwarded and delivered to the host, never to the interlink.
+* A frame whose NetId differs from ``NET_ID`` is not delivered to the host or the interlink, but is
+  still forwarded. It is counted once (``RX_BAD_PATH``).
+* Each of the three directions (forward, interlink, host) is subject to duplicate discard.
+
+Ring frames without an HSR tag
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+They are delivered by DA as above and never forwarded. They are not subject to duplicate discard
+and are counted (``RX_UNTAGGED``). Removal by SA applies to them too.
+
+Interlink frames
+~~~~~~~~~~~~~~~~
+
+* SA is learned as a proxy. A frame whose SA cannot be learned, because the proxy table holds its
+  512 entries, is dropped (``SA_DROP`` on the interlink, ``PROXY_REFUSED``).
+* DA equal to this node goes to the host only.
+* DA equal to a proxy is local traffic and is dropped (``LOCAL_DROP``).
+* Anything else gains an HSR tag with the proxy's sequence number and goes to A and B. A multicast
+  frame also goes to the host, without a tag.
+
+Host frames
+~~~~~~~~~~~
+
+* SA must be this node's MAC, or the frame is dropped (``SA_DROP`` on the host).
+* DA equal to a proxy goes to the interlink only.
+* DA equal to a known ring node goes to A and B.
+* Multicast and unknown unicast go to A, B and the interlink.
+* Host frames that go to the ring gain an HSR tag with this node's sequence number.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+This node has one 16-bit sequence counter and each proxy has its own. Both start at 0 after reset.
+A frame takes the counter of its SA (a host frame this node's, an interlink frame its proxy's) and
+increments it only when its decision sends it to A or B. The same number goes to both ring ports.
+A new proxy's counter starts from the current value of this node's counter, so a relearned proxy
+never restarts behind the windows of other nodes.
+
+Mode
+~~~~
+
+With ``MODE.ring_on`` clear, nothing is accepted from or sent to ports A and B. With
+``MODE.redbox_on`` clear, nothing is accepted from or sent to the interlink, and proxy learning
+stops. A frame whose only outputs are removed by the mode is dropped and counted ``MODE_DROP`` on
+its input. A write to ``MODE`` applies to every header decision taken after its write response,
+and frames decided earlier finish as decided. For decisions taken between the write's acceptance
+and its response the old or the new mode may apply.
+
+Reboot interval
+~~~~~~~~~~~~~~~
+
+Our sequence counters restart after reset. For ``REBOOT`` ticks after reset, frames this block
+originates (host frames, interlink frames and supervision frames) are kept off A and B, so that the
+other nodes have forgotten our old sequence numbers before we send new ones. ``STATUS.reboot_active``
+is high during the interval. A frame left with no output by it is counted ``REBOOT_DROP``. Frames
+taking no ring port are unaffected, and no sequence number is taken for a frame kept off the ring.
+
+Classifier
+~~~~~~~~~~
+
+The classifier has 32 ternary rules over a 128-bit key. Until rules are written, every frame takes
+the default action, which changes nothing and selects the normal class. The key layout, from the most
+significant bit: DA (127:80), SA bits 39 to 0 (79:40), payload EtherType (39:24), VLAN TCI (23:8,
+zero when untagged), ingress port (7:6), and the flags HSR tag (5), VLAN tag (4), supervision (3),
+multicast (2), broadcast (1) and LanId (0). An action has an egress mask (ANDed with the fixed
+result), express class, host copy, skip duplicate discard and drop. The rule registers are not yet
+in the register map.
+
+Duplicate discard
+-----------------
+
+The sequence history table keeps, for each source MAC seen on the ring, a 16-bit window base and
+three 64-bit bitmaps, one per direction: forward, interlink and host. Bit ``i`` of a bitmap stands for
+sequence ``base + i`` modulo 65,536. The table holds 1,024 entries (four ways of 256) and a stash of
+8. Only tagged ring frames use it.
+
+Header test
+~~~~~~~~~~~
+
+For a frame from source S with sequence ``q`` and wanted directions ``W`` (the directions it takes
+after every other rule), let ``d`` be ``(q - base) mod 65,536``.
+
+* ``d`` below 64: the frame is in the window. A direction whose bit is set is a duplicate and is not
+  taken. The bits of the directions taken are set at once, as pending bits of the arrival port.
+* ``d`` from 64 to 32,767: the frame is ahead of the window. No direction is a duplicate. The entry
+  is not changed at the header. The frame's sequence and directions are held only in the arrival
+  port's pending record.
+* ``d`` of 32,768 or more: the frame is behind the window and is a duplicate in every direction. It
+  is dropped and counted ``BEHIND``, not in the per-direction counters.
+* S not in the table: no direction is a duplicate, and nothing is written at the header. The
+  frame is held in the pending record as for a frame ahead of the window.
+
+A frame that is a duplicate in some directions still goes to the others. A frame that is a
+duplicate in every direction it wanted is dropped. Each direction found duplicate is counted on the
+arrival port (``DUP_FWD``, ``DUP_INTER``, ``DUP_HOST``). A direction not wanted is neither tested nor
+set, so a frame dropped for any other reason leaves no trace and its twin is still accepted.
+
+The test also compares the frame with the other ring port's pending record. A record with the same
+source and sequence makes each of its directions a duplicate, and the record notes that a twin
+relied on it.
+
+Pending records
+~~~~~~~~~~~~~~~
+
+Each ring port has one pending record (source, sequence, directions taken, in-window or ahead, twin
+noted) from a frame's header to its end.
+
+* A good end commits the record. For a frame that was ahead of the window or new, the window slides
+  so that its sequence becomes bit 63 (a shift of 64 or more clears the bitmaps), or the entry is
+  created with that window, and its directions are set. If another frame has moved the window
+  meanwhile, the commit applies the directions as a header test at that moment would.
+* A bad end (bad FCS, size error or truncation) clears the record's bits that are still in the
+  window, and changes nothing else. If a twin relied on the record, one pending-twin loss is
+  counted (``TWIN_LOSS``) and raises its interrupt.
+
+So a corrupted sequence number never moves a window, and only the corrupted copy is lost.
+
+Table capacity and aging
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A new source takes a free or stale slot among its four candidates. When all four are live, the
+oldest goes to the stash. When the stash is full too, its oldest entry is overwritten, counted
+``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. An
+entry not updated for ``HIST_FORGET`` ticks is forgotten.
+
+Twins that meet
+~~~~~~~~~~~~~~~
+
+Header decisions take effect in issue order, one every other cycle. Two copies of one frame on A and
+B in the same cycle, or in adjacent cycles, are decided one after the other, and exactly one of them
+takes each direction. Which copy that is, is free.
+
+Node and proxy tables
+---------------------
+
+Node table
+~~~~~~~~~~
+
+The node table holds up to 256 ring nodes, each with MAC, how it was learned (data or supervision),
+ports seen (A, B), last seen on A and on B, and A and B frame counts. A good tagged ring frame that
+is not removed as our own learns or refreshes its SA at its end and counts on its arrival port,
+duplicates included. A new node beyond 256 is refused and counted ``NODE_REFUSED``. A node not seen
+for ``NODE_FORGET`` ticks is removed. A frame forwarded at most once stops where its two copies
+meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
+port only.
+
+Proxy table
+~~~~~~~~~~~
+
+The proxy table holds up to 512 proxies, each with MAC, last seen and a 16-bit sequence counter.
+An interlink frame's SA is learned at its header. A new entry is provisional until the frame ends.
+A good end confirms it, and a bad end removes it. A live proxy, seen within ``PROXY_FORGET`` ticks, is
+never evicted, so our own frames are always recognized when they come back.
+
+Egress queues
+-------------
+
+Each output has 16 KiB of buffer in 256 pages of 64 bytes, split into an express queue and a normal
+queue. Express goes before normal, without preemption. Frames from one input in one class leave an
+output in their arrival order. The order of frames from different inputs is free.
+
+* A frame joins its class queue at its first word and cuts through, unless it must be complete
+  before it leaves. Those are host frames (at every output) and interlink frames that gain a tag
+  with an unknown length. They join at their last word, so a slow or stalled frame never blocks
+  the head of a queue.
+* A cut-through frame never runs ahead of its input. An output may pause inside such a frame.
+* Admission. Each class has a maximum frame size (``MAXF_EXP``, ``MAXF_NORM``) and a page quota
+  (``QUOTA_EXP``, ``QUOTA_NORM``). A frame is admitted on its first word only if the class quota,
+  less the pages in use and reserved by that class, covers one maximum frame of the class, and the
+  free pages less every reservation cover it too. One maximum frame is the pages for one 4-byte
+  descriptor word plus the frame rounded up to words. That many pages are reserved and the unused
+  part is released at the last word. A frame not admitted is dropped and counted
+  (``DROP_EXPRESS``, ``DROP_NORMAL`` on that output) and still reaches its other outputs.
+* A frame that must be complete and ends with an error is dropped, not sent (``DROP_HELD_ERR``).
+
+Egress editing
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Edit
+   * - ring A or B
+     - ring B or A
+     - none, the tag stays as received
+   * - ring, tagged
+     - interlink, host
+     - tag removed, zero padding to 60 bytes
+   * - ring, untagged
+     - interlink, host
+     - none
+   * - interlink, host
+     - ring A or B
+     - tag inserted after SA or after the VLAN tag: 0x892F, NetId from ``NET_ID``, LanId of the
+       output, LSDU size, sequence number. A frame shorter than 60 bytes is first padded to 60.
+   * - interlink, host
+     - host, interlink
+     - none
+
+The LSDU size of an inserted tag comes from the stored length of a complete frame, or from the
+predicted length of a cut-through frame. When a cut-through frame's tail disagrees with its
+prediction, the output counts ``PRED_MISMATCH`` and:
+
+* if the frame is longer, its output ends at the predicted length with ``tuser`` set, and when its
+  end arrives good the whole frame is sent again afterwards, complete, with the correct LSDU size;
+* if the frame is shorter, its output is padded with zeros to the predicted length and ends with
+  ``tuser`` set.
+
+A cut-through frame whose input ended with a bad FCS, a size error or a truncation leaves with
+``tuser`` set on its last beat and is counted ``TX_ERR``. Every frame sent is counted ``TX_FRAMES``.
+
+Errors
+------
+
+The table is in drop-reason order: when several apply, the first is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Counter
+   * - runt (ends before byte 24)
+     - dropped at the input, no decision
+     - ``RX_RUNT``, input port
+   * - first frame after reset
+     - discarded at the input
+     - ``RX_TRUNC``, input port
+   * - mode
+     - dropped
+     - ``MODE_DROP``, input port
+   * - host frame with a foreign SA, interlink SA that cannot be learned
+     - dropped
+     - ``SA_DROP``, input port
+   * - own or proxy frame back from the ring
+     - removed
+     - ``RX_OWN``, input port
+   * - interlink frame to a proxy
+     - dropped
+     - ``LOCAL_DROP``, interlink
+   * - behind the window
+     - dropped
+     - ``BEHIND``, global
+   * - duplicate
+     - direction not taken, frame dropped if no direction is left
+     - ``DUP_FWD``, ``DUP_INTER``, ``DUP_HOST``, input port
+   * - reboot interval
+     - kept off the ring
+     - ``REBOOT_DROP``, input port
+   * - no output left
+     - dropped
+     - ``NO_TARGET``, global
+   * - bad HSR path (NetId)
+     - not delivered, still forwarded
+     - ``RX_BAD_PATH``, input port
+   * - bad FCS at the end
+     - error mark where cut through, dropped where held, pending bits cleared
+     - ``RX_BAD_FCS``, input port
+   * - LSDU size wrong
+     - as bad FCS
+     - ``RX_SIZE_ERR``, input port
+   * - longer than 1,536 bytes, or input buffer overrun
+     - ended at that point, then as bad FCS
+     - ``RX_TRUNC``, input port
+   * - pending-twin loss
+     - the twin was already discarded
+     - ``TWIN_LOSS``, global, interrupt
+   * - no room in the queue
+     - dropped at that output
+     - ``DROP_EXPRESS``, ``DROP_NORMAL``, output
+   * - complete frame with an error
+     - dropped at that output
+     - ``DROP_HELD_ERR``, output
+   * - history stash full, new node refused, proxy refused
+     - oldest stash entry overwritten, node not learned, interlink frame dropped
+     - ``STASH_OVF``, ``NODE_REFUSED``, ``PROXY_REFUSED``, global, interrupt
+
+The end status of a frame is good, truncated, bad FCS or size error. When several apply, truncation
+wins over a bad FCS and a bad FCS over a size error, and only the winner is counted. ``RX_FRAMES``
+counts every frame that got a decision.
+
+Latency
+-------
+
+Latency is measured from the cycle byte 0 is accepted at an input to the cycle byte 0 is presented
+at an output, with the output idle and the frame arriving at line rate. The target is 96 cycles
+from ring to ring, interlink to ring (predicted types) and ring to interlink or host. Frames held
+until complete (host frames, and interlink frames of an unknown length toward the ring) leave after
+their last byte and do not meet it. The measured figures are in the README.
+
+Registers
+---------
+
+Byte addresses on ``s_axil``. Every register is 32 bits wide and unused bits read 0. ``wstrb`` is
+honoured per byte. An unmapped address, or a write to a read-only register, answers SLVERR and
+changes nothing (a read of an unmapped address returns 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43525342
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``init_done``, bit 1 ``reboot_active``
+   * - 0x00C
+     - ``MODE``
+     - RW
+     - 0x3
+     - bit 0 ``ring_on``, bit 1 ``redbox_on``
+   * - 0x010
+     - ``MAC_LO``
+     - RW
+     - 0
+     - own MAC bytes 2 to 5, byte 2 in bits 31:24
+   * - 0x014
+     - ``MAC_HI``
+     - RW
+     - 0
+     - own MAC bytes 0 and 1, byte 0 in bits 15:8
+   * - 0x018
+     - ``NET_ID``
+     - RW
+     - 0
+     - bits 2:0, NetId of inserted tags and of the path check
+   * - 0x01C
+     - ``SUP_DA``
+     - RW
+     - 0
+     - bits 7:0, last byte of the supervision DA
+   * - 0x020
+     - ``TICK``
+     - RW
+     - 333,000
+     - cycles per tick (1 ms at reset). 0 and 1 both tick every cycle.
+   * - 0x024
+     - ``NODE_FORGET``
+     - RW
+     - 60,000
+     - bits 15:0, node forget time in ticks
+   * - 0x028
+     - ``HIST_FORGET``
+     - RW
+     - 400
+     - bits 15:0, history entry forget time in ticks
+   * - 0x02C
+     - ``PROXY_FORGET``
+     - RW
+     - 60,000
+     - bits 15:0, proxy forget time in ticks
+   * - 0x030
+     - ``REBOOT``
+     - RW
+     - 500
+     - bits 15:0, reboot interval in ticks
+   * - 0x034
+     - ``SUP_INTERVAL``
+     - RW
+     - 2,000
+     - bits 15:0, supervision interval in ticks
+   * - 0x040
+     - ``MAXF_EXP``
+     - RW
+     - 1,536
+     - bits 11:0, express maximum frame size in bytes
+   * - 0x044
+     - ``MAXF_NORM``
+     - RW
+     - 1,536
+     - bits 11:0, normal maximum frame size in bytes
+   * - 0x048
+     - ``QUOTA_EXP``
+     - RW
+     - 64
+     - bits 8:0, express page quota per output
+   * - 0x04C
+     - ``QUOTA_NORM``
+     - RW
+     - 192
+     - bits 8:0, normal page quota per output
+   * - 0x060
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - interrupt status, write one to clear
+   * - 0x064
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt enable, same bits
+   * - 0x100 + 4n
+     - ``COUNTER[n]``
+     - RO
+     - 0
+     - event counter ``n``, 32 bits, wraps
+
+Time values are kept as 16-bit tick stamps, so a forget time or interval must be below 32,768
+ticks, and ``TICK`` must be at least 64 cycles for the aging sweeps to visit every entry within a
+tick. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+
+Counters
+~~~~~~~~
+
+Counter ``n`` counts one event. Input port ``p`` has counters ``16p`` to ``16p + 15``, output port ``e``
+has ``64 + 8e`` to ``64 + 8e + 7``, and the global counters start at 96. Indices not listed read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 16p + 0
+     - ``RX_FRAMES``
+     - frames that got a decision
+   * - 16p + 1
+     - ``RX_BAD_FCS``
+     - frames ending with a bad FCS
+   * - 16p + 2
+     - ``RX_SIZE_ERR``
+     - tagged ring frames with a wrong LSDU size
+   * - 16p + 3
+     - ``RX_RUNT``
+     - frames shorter than 24 bytes
+   * - 16p + 4
+     - ``RX_TRUNC``
+     - truncated frames, and the discarded first frame after reset
+   * - 16p + 5
+     - ``RX_BAD_PATH``
+     - tagged ring frames with a foreign NetId
+   * - 16p + 6
+     - ``RX_UNTAGGED``
+     - ring frames without an HSR tag
+   * - 16p + 8
+     - ``RX_OWN``
+     - frames removed as our own or a proxy's
+   * - 16p + 9, 10, 11
+     - ``DUP_FWD``, ``DUP_INTER``, ``DUP_HOST``
+     - directions found duplicate
+   * - 16p + 12
+     - ``MODE_DROP``
+     - frames dropped by the mode
+   * - 16p + 13
+     - ``SA_DROP``
+     - host frames with a foreign SA, interlink frames whose SA cannot be learned
+   * - 16p + 14
+     - ``LOCAL_DROP``
+     - interlink frames to a proxy
+   * - 16p + 15
+     - ``REBOOT_DROP``
+     - frames kept off the ring with no output left
+   * - 64 + 8e + 0
+     - ``TX_FRAMES``
+     - frames sent
+   * - 64 + 8e + 1
+     - ``TX_ERR``
+     - frames sent with ``tuser`` set
+   * - 64 + 8e + 2
+     - ``DROP_EXPRESS``
+     - express frames not admitted
+   * - 64 + 8e + 3
+     - ``DROP_NORMAL``
+     - normal frames not admitted
+   * - 64 + 8e + 4
+     - ``DROP_HELD_ERR``
+     - complete frames dropped for an error
+   * - 64 + 8e + 5
+     - ``PRED_MISMATCH``
+     - cut-through frames whose length disagreed with the prediction
+   * - 96
+     - ``BEHIND``
+     - frames behind the history window
+   * - 97
+     - ``TWIN_LOSS``
+     - pending-twin losses
+   * - 98
+     - ``STASH_OVF``
+     - history stash overwrites
+   * - 99
+     - ``NODE_REFUSED``
+     - new nodes refused
+   * - 100
+     - ``PROXY_REFUSED``
+     - new proxies refused
+   * - 101
+     - ``NO_TARGET``
+     - frames left with no output by the fixed rules
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``TWIN_LOSS``
+     - a pending-twin loss
+   * - 1
+     - ``STASH_OVF``
+     - a history stash overwrite
+   * - 2
+     - ``NODE_REFUSED``
+     - a refused node
+   * - 3
+     - ``PROXY_REFUSED``
+     - a refused proxy
+   * - 4
+     - ``QUEUE_DROP``
+     - any ``DROP_EXPRESS`` or ``DROP_NORMAL``
+   * - 5
+     - ``RX_ERROR``
+     - any ``RX_BAD_FCS``, ``RX_SIZE_ERR`` or ``RX_TRUNC``
+   * - 6
+     - ``INIT_DONE``
+     - the end of the init walk
+
+``irq`` is registered and is high one cycle after ``IRQ_STATUS & IRQ_ENABLE`` becomes non-zero.
+
+Requests that meet
+------------------
+
+* A read and a write of the same register accepted in the same cycle: the read returns the old
+  value.
+* An event and a write-one-to-clear of its status bit in the same cycle: the bit stays set.
+* A counter read and an event of that counter in the same cycle: the read may or may not include
+  it. Every event is counted exactly once.
+* Header and end-of-frame decisions act on the tables in issue order. Ops from one port issue in
+  the order they were raised, so a frame's end always acts after its header and before the next
+  frame's header from that port.
+* Two frames from different inputs that reach one output in the same class at about the same time
+  leave in either order. Admission is decided in the order their first words reach the output.
+* A mode write and a header decision: see `Mode`_.
