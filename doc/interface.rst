@@ -288,6 +288,12 @@ noted) from a frame's header to its end.
 
 So a corrupted sequence number never moves a window, and only the corrupted copy is lost.
 
+An output that refuses the frame at admission (see `Egress queues`_) takes its direction back. At the
+frame's end, good or bad, the bit of each refused direction is cleared as for a bad end, so a later
+twin can still take it. The forward direction belongs to the other ring port's output, the interlink
+and host directions to their outputs. A twin that was discarded while the bit was pending counts as
+a pending-twin loss.
+
 Table capacity and aging
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
