@@ -239,6 +239,12 @@ multicast (2), broadcast (1) and LanId (0). An action has an egress mask (ANDed 
 result), express class, host copy, skip duplicate discard and drop. The rule registers are not yet
 in the register map.
 
+Each rule has a policer with a committed bucket (sigma, rho) and a peak bucket (rate C, depth one
+maximum frame). Every policer quantity is in egress wire bytes: the stream length plus 24 bytes of
+preamble, FCS and gap, plus 6 when the frame gains a tag. The express latency bound uses the same
+units for the service rate g, so a set of flows that fills an output on the wire is never taken
+as one that fits.
+
 Duplicate discard
 -----------------
 
