@@ -1,0 +1,149 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the requirements and the
+plan. They worked concrete cases through it and reported the faults they could show. A second
+review of the plan added cases 12 to 17. Each row gives the failing case, its severity, the fix now
+in the design, and the test or run that covers it. Test names are those of ``dv/tests/*.list``.
+A status of "open" means the covering test is not yet in the suite or does not pass yet, and the
+README lists it as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 18 8
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - 1
+     - Reset while ring A is inside a frame. After the init walk the parser took the rest of that
+       frame as a new one and delivered a made-up frame with a good FCS.
+     - data corruption
+     - Each input discards up to and including the first ``tlast`` after ``tready`` rises and counts
+       a truncation.
+     - ``top reset_mid_traffic``
+     - see README
+   * - 2
+     - The host stalls inside a 1,500-byte multicast frame. Held frames sat at the queue head, so A, B
+       and the interlink stopped for as long as the host stalled.
+     - hang
+     - A frame that must be complete before it leaves joins its queue at its last word.
+     - ``top host_stall``
+     - see README
+   * - 3
+     - An eviction outside the bypass. A twin two cycles behind an op that evicted its source found
+       neither the entry nor the evicted copy and was delivered twice.
+     - data corruption
+     - Stash and relocation writes are inside the bypass, and two misses never choose the same slot.
+     - ``history`` unit tests with two keys in one set; stash not yet built
+     - open
+   * - 4
+     - 768 sources in 256 four-way sets left about 82 sources without a way, and overwritten
+       windows let late twins through.
+     - data corruption
+     - Skewed ways, an 8-entry stash and one-step relocation.
+     - 768-source ring test, not yet written
+     - open
+   * - 5
+     - 512 proxies in 128 sets. Live proxies were evicted, so their own frames came back unrecognized
+       and were delivered to the interlink again.
+     - data corruption
+     - Proxy table of 4 x 256 slots. A live proxy is never evicted. An SA that cannot be learned is
+       dropped and counted. Host frames must carry our own SA.
+     - 512-proxy test, not yet written
+     - open
+   * - 6
+     - A relearned proxy restarted its counter at 0 and about 5,000 intact frames were discarded.
+       Every counter restarted after reset with the same effect.
+     - requirement missed
+     - A new proxy's counter starts from our own counter. Frames we originate stay off the ring for
+       the reboot interval.
+     - ``top reboot_interval``, ``top proxy_seq_seed``
+     - see README
+   * - 7
+     - Three maximum frames admitted to one output in consecutive cycles all saw enough free pages,
+       then ran the free list dry midway.
+     - data corruption
+     - Admission reserves one class maximum frame of pages and releases the rest at the last word.
+     - ``top quota_three_max``, free-list assertion in the queue checker
+     - see README
+   * - 8
+     - An express quota sized in bytes, while admission needed whole pages, dropped 11 of 12
+       conforming frames.
+     - requirement missed
+     - Quotas are in pages, with a maximum frame size per class.
+     - express latency test, classifier not yet built
+     - open
+   * - 9
+     - Supervision frames lacked the SupPath and SupVersion word, so receivers learned nothing.
+     - requirement missed
+     - The word is in the frame format, and the receive offsets follow it.
+     - supervision tests, not yet built
+     - open
+   * - 10
+     - With g at the line rate the burst term went negative and the bound fell below a correct
+       design's measurement.
+     - requirement missed
+     - Per-flow g is the line rate less the other express flows' rho, the burst term is floored at
+       zero and police_set refuses C at or below rho.
+     - express latency test, classifier not yet built
+     - open
+   * - 11
+     - Interlink to ring was conceded at store-and-forward although most types carry their length in
+       the parse window.
+     - requirement missed
+     - Length predicted at the header for IPv4, IPv6, ARP, GOOSE, SV, PTP and 802.3.
+     - ``top latency_inter_ring``
+     - see README
+   * - 12
+     - A corrupted sequence number far ahead of the window slid it at the header. A bad FCS cleared
+       only the pending bit, so up to 8,129 intact frames of that source fell behind the window.
+     - data corruption
+     - A sequence ahead of the window, or from a new source, is held only in the pending record, and
+       the window slides at a good end.
+     - ``history`` pending tests
+     - open
+   * - 13
+     - An interlink IPv4 frame whose total length was corrupted to a smaller value was cut at the
+       predicted length with ``tuser`` low, so receivers accepted a truncated frame.
+     - data corruption
+     - A frame longer than predicted ends with ``tuser`` set and is sent again whole once its end
+       is good. A shorter one is padded and marked.
+     - ``top pred_mismatch``
+     - see README
+   * - 14
+     - An interlink frame with a flipped SA bit was learned as a proxy under a ring node's MAC, and
+       that node's frames were then removed from the ring as our own.
+     - data corruption
+     - A new proxy is provisional until its frame ends good, and is removed at a bad end. A
+       provisional proxy does not remove a ring frame whose SA is a known ring node.
+     - ``top proxy_bad_fcs``
+     - see README
+   * - 15
+     - A ring frame refused by a full interlink queue kept its deliver bit, so its intact twin was
+       discarded later.
+     - data corruption
+     - Separate interlink and host bitmaps, and a refused direction is cleared at the frame's end.
+     - ``top refused_twin``
+     - see README
+   * - 16
+     - Policers counted stream bytes while the wire carries 24 more per frame, so two conforming
+       express flows of short frames overloaded an output.
+     - requirement missed
+     - Every policer quantity and the service rate are in egress wire bytes.
+     - express latency test with 60-byte frames, classifier not yet built
+     - open
+   * - 17
+     - After a reset inside a host frame the next frame was appended to the fragment, and the host
+       saw one frame with a good status.
+     - data corruption
+     - Every output sends one beat with ``tlast`` and ``tuser`` after reset, before any frame.
+     - ``top reset_marker``
+     - see README
+
+The review also noted that a ring frame is forwarded at most once, so nodes on one side of this
+block see a far sender's frames on one port only. That is kept as the requirements fix it, and the
+specification says so.
