@@ -303,7 +303,7 @@ a pending-twin loss.
 Table capacity and aging
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A new source takes a free or stale slot among its four candidates. When all four are live, the
+A new source takes a free or stale slot among its four candidates, the lowest way first. When all four are live, the
 oldest goes to the stash. When the stash is full too, its oldest entry is overwritten, counted
 ``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. An
 entry not updated for ``HIST_FORGET`` ticks is forgotten.
@@ -597,8 +597,8 @@ changes nothing (a read of an unmapped address returns 0).
      - event counter ``n``, 32 bits, wraps
 
 Time values are kept as 16-bit tick stamps, so a forget time or interval must be below 32,768
-ticks, and ``TICK`` must be at least 64 cycles for the aging sweeps to visit every entry within a
-tick. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
+has removed it yet. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
 
 Counters
 ~~~~~~~~
