@@ -391,7 +391,8 @@ prediction, the output counts ``PRED_MISMATCH`` and:
 * if the frame is longer, its output ends at the predicted length with ``tuser`` set, and when its
   end arrives good the whole frame is sent again afterwards, complete, with the correct LSDU size;
 * if the frame is shorter, its output is padded with zeros to the predicted length and ends with
-  ``tuser`` set.
+  ``tuser`` set. A prediction of 60 bytes covers every frame of 60 bytes or less, which is padded to
+  60 as usual and is no mismatch.
 
 A cut-through frame whose input ended with a bad FCS, a size error or a truncation leaves with
 ``tuser`` set on its last beat and is counted ``TX_ERR``. Every frame sent is counted ``TX_FRAMES``.
@@ -478,7 +479,9 @@ their last byte and do not meet it. The measured figures are in the README.
 Registers
 ---------
 
-Byte addresses on ``s_axil``. Every register is 32 bits wide and unused bits read 0. ``wstrb`` is
+Byte addresses on ``s_axil``. Address bits 1:0 are ignored. Every register is 32 bits wide and
+unused bits read 0. A write takes effect, and a read is sampled, in the cycle after the transfer is
+accepted. A counter or status bit shows an event two cycles after it happens. ``wstrb`` is
 honoured per byte. An unmapped address, or a write to a read-only register, answers SLVERR and
 changes nothing (a read of an unmapped address returns 0).
 
