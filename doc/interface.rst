@@ -269,6 +269,9 @@ after every other rule), let ``d`` be ``(q - base) mod 65,536``.
 * S not in the table: no direction is a duplicate, and nothing is written at the header. The
   frame is held in the pending record as for a frame ahead of the window.
 
+A frame that wants no direction is not tested at all: it is not counted, notes no twin and makes no
+pending record. A frame behind the window notes no twin either.
+
 A frame that is a duplicate in some directions still goes to the others. A frame that is a
 duplicate in every direction it wanted is dropped. Each direction found duplicate is counted on the
 arrival port (``DUP_FWD``, ``DUP_INTER``, ``DUP_HOST``). A direction not wanted is neither tested nor
@@ -282,11 +285,13 @@ Pending records
 ~~~~~~~~~~~~~~~
 
 Each ring port has one pending record (source, sequence, directions taken, in-window or ahead, twin
-noted) from a frame's header to its end.
+noted) from a frame's header to its end. A frame that wanted at least one direction and is not behind
+the window makes a record, even when every direction was a duplicate.
 
 * A good end commits the record. For a frame that was ahead of the window or new, the window slides
   so that its sequence becomes bit 63 (a shift of 64 or more clears the bitmaps), or the entry is
-  created with that window, and its directions are set. If another frame has moved the window
+  created with that window, and its directions are set. The window slides even when the record
+  took no direction, because an intact copy of that sequence has been seen. If another frame has moved the window
   meanwhile, the commit applies the directions as a header test at that moment would.
 * A bad end (bad FCS, size error or truncation) clears the record's bits that are still in the
   window, and changes nothing else. If a twin relied on the record, one pending-twin loss is
@@ -305,8 +310,9 @@ Table capacity and aging
 
 A new source takes a free or stale slot among its four candidates, the lowest way first. When all four are live, the
 oldest goes to the stash. When the stash is full too, its oldest entry is overwritten, counted
-``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. An
-entry not updated for ``HIST_FORGET`` ticks is forgotten.
+``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. Every
+header test or commit that writes an entry updates its age. An entry whose last update is
+``HIST_FORGET`` ticks or more in the past is forgotten.
 
 Twins that meet
 ~~~~~~~~~~~~~~~

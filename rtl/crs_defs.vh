@@ -54,7 +54,8 @@
 `define CRS_OP_LANID 153  // LanId bit of the received HSR tag
 `define CRS_OP_STATUS 155:154  // end-of-frame status, eof ops only
 `define CRS_OP_LEN 167:156  // stream length, eof ops only
-`define CRS_OP_W 168
+`define CRS_OP_REFUSED 171:168  // outputs that refused the frame at admission, eof ops only
+`define CRS_OP_W 172
 
 // DECISION BUS (lookup to ingress), shared, one valid per port
 `define CRS_DEC_MASK 3:0  // egress ports, bit per port number

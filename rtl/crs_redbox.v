@@ -166,6 +166,9 @@ module crs_redbox (
   wire [`CRS_NPORTS-1:0]            q_valid;
   wire [`CRS_NPORTS-1:0]            q_ready;
   wire [`CRS_NPORTS*`CRS_QW_W-1:0]  q_data;
+  wire [`CRS_NPORTS-1:0]            adm_valid;  // by egress port
+  wire [`CRS_NPORTS-1:0]            adm_refused;
+  wire [`CRS_NPORTS*`CRS_PORT_W-1:0] adm_src;
 
   // EVENTS
   wire [`CRS_NPORTS*`CRS_IEV_W-1:0] ev_ingress;
@@ -176,6 +179,7 @@ module crs_redbox (
   wire [`CRS_EV_N-1:0]              ev;
 
   genvar p;
+  genvar e;
   generate
     for (p = 0; p < `CRS_NPORTS; p = p + 1) begin : g_port
       assign ev[`CRS_EV_IN_BASE(p)+`CRS_IEV_W-1:`CRS_EV_IN_BASE(p)] =
@@ -190,13 +194,21 @@ module crs_redbox (
       assign ev[`CRS_EV_OUT_BASE(p)+`CRS_EV_PRED_MISMATCH] = ev_editor[p*3+2];
       assign ev[`CRS_EV_OUT_BASE(p)+7:`CRS_EV_OUT_BASE(p)+6] = 2'b00;
 
+      // ADMISSION RESULTS BACK TO THIS INPUT
+      wire [`CRS_NPORTS-1:0] adm_in_valid;
+      for (e = 0; e < `CRS_NPORTS; e = e + 1) begin : g_adm
+        assign adm_in_valid[e] = adm_valid[e] && (adm_src[e*`CRS_PORT_W+:`CRS_PORT_W] == p);
+      end
+
       crs_ingress #(
           .PORT(p)
       ) u_ingress (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .init_done (init_done),
-          .cfg_net_id(cfg_net_id),
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .init_done  (init_done),
+          .cfg_net_id (cfg_net_id),
+          .adm_valid  (adm_in_valid),
+          .adm_refused(adm_refused),
           .s_tdata   (s_tdata[p]),
           .s_tvalid  (s_tvalid[p]),
           .s_tready  (s_tready[p]),
@@ -229,6 +241,9 @@ module crs_redbox (
           .m_valid          (q_valid[p]),
           .m_ready          (q_ready[p]),
           .m_data           (q_data[p*`CRS_QW_W+:`CRS_QW_W]),
+          .adm_valid        (adm_valid[p]),
+          .adm_refused      (adm_refused[p]),
+          .adm_src          (adm_src[p*`CRS_PORT_W+:`CRS_PORT_W]),
           .ev               (ev_queue[p*3+:3])
       );
 
