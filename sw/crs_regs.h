@@ -1,0 +1,138 @@
+#ifndef CRS_REGS_H
+#define CRS_REGS_H
+
+/* Offsets */
+#define CRS_REG_ID 0x000u
+#define CRS_REG_VERSION 0x004u
+#define CRS_REG_STATUS 0x008u
+#define CRS_REG_MODE 0x00Cu
+#define CRS_REG_MAC_LO 0x010u
+#define CRS_REG_MAC_HI 0x014u
+#define CRS_REG_NET_ID 0x018u
+#define CRS_REG_SUP_DA 0x01Cu
+#define CRS_REG_TICK 0x020u
+#define CRS_REG_NODE_FORGET 0x024u
+#define CRS_REG_HIST_FORGET 0x028u
+#define CRS_REG_PROXY_FORGET 0x02Cu
+#define CRS_REG_REBOOT 0x030u
+#define CRS_REG_SUP_INTERVAL 0x034u
+#define CRS_REG_MAXF_EXP 0x040u
+#define CRS_REG_MAXF_NORM 0x044u
+#define CRS_REG_QUOTA_EXP 0x048u
+#define CRS_REG_QUOTA_NORM 0x04Cu
+#define CRS_REG_IRQ_STATUS 0x060u
+#define CRS_REG_IRQ_ENABLE 0x064u
+#define CRS_REG_COUNTER 0x100u
+#define CRS_REG_COUNTER_N(n) (CRS_REG_COUNTER + 4u * (unsigned)(n))
+
+/* Identification */
+#define CRS_ID_VALUE 0x43525342u
+#define CRS_VERSION_VALUE 0x00010000u
+
+/* STATUS */
+#define CRS_STATUS_INIT_DONE_SHIFT 0
+#define CRS_STATUS_INIT_DONE_MASK 0x00000001u
+#define CRS_STATUS_REBOOT_ACTIVE_SHIFT 1
+#define CRS_STATUS_REBOOT_ACTIVE_MASK 0x00000002u
+
+/* MODE */
+#define CRS_MODE_RING_ON_SHIFT 0
+#define CRS_MODE_RING_ON_MASK 0x00000001u
+#define CRS_MODE_REDBOX_ON_SHIFT 1
+#define CRS_MODE_REDBOX_ON_MASK 0x00000002u
+
+/* MAC_LO holds bytes 2 to 5, MAC_HI bytes 0 and 1 */
+#define CRS_MAC_LO_BYTE2_SHIFT 24
+#define CRS_MAC_LO_BYTE3_SHIFT 16
+#define CRS_MAC_LO_BYTE4_SHIFT 8
+#define CRS_MAC_LO_BYTE5_SHIFT 0
+#define CRS_MAC_HI_BYTE0_SHIFT 8
+#define CRS_MAC_HI_BYTE1_SHIFT 0
+#define CRS_MAC_HI_MASK 0x0000FFFFu
+
+/* Fields */
+#define CRS_NET_ID_SHIFT 0
+#define CRS_NET_ID_MASK 0x00000007u
+#define CRS_SUP_DA_SHIFT 0
+#define CRS_SUP_DA_MASK 0x000000FFu
+#define CRS_TICKS_SHIFT 0
+#define CRS_TICKS_MASK 0x0000FFFFu
+#define CRS_MAXF_SHIFT 0
+#define CRS_MAXF_MASK 0x00000FFFu
+#define CRS_QUOTA_SHIFT 0
+#define CRS_QUOTA_MASK 0x000001FFu
+
+/* Reset values */
+#define CRS_RST_STATUS 0x00000000u
+#define CRS_RST_MODE 0x00000003u
+#define CRS_RST_MAC_LO 0x00000000u
+#define CRS_RST_MAC_HI 0x00000000u
+#define CRS_RST_NET_ID 0x00000000u
+#define CRS_RST_SUP_DA 0x00000000u
+#define CRS_RST_TICK 333000u
+#define CRS_RST_NODE_FORGET 60000u
+#define CRS_RST_HIST_FORGET 400u
+#define CRS_RST_PROXY_FORGET 60000u
+#define CRS_RST_REBOOT 500u
+#define CRS_RST_SUP_INTERVAL 2000u
+#define CRS_RST_MAXF_EXP 1536u
+#define CRS_RST_MAXF_NORM 1536u
+#define CRS_RST_QUOTA_EXP 64u
+#define CRS_RST_QUOTA_NORM 192u
+#define CRS_RST_IRQ_STATUS 0x00000000u
+#define CRS_RST_IRQ_ENABLE 0x00000000u
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define CRS_IRQ_TWIN_LOSS (1u << 0)
+#define CRS_IRQ_STASH_OVF (1u << 1)
+#define CRS_IRQ_NODE_REFUSED (1u << 2)
+#define CRS_IRQ_PROXY_REFUSED (1u << 3)
+#define CRS_IRQ_QUEUE_DROP (1u << 4)
+#define CRS_IRQ_RX_ERROR (1u << 5)
+#define CRS_IRQ_INIT_DONE (1u << 6)
+#define CRS_IRQ_MASK 0x0000007Fu
+
+/* Ports */
+#define CRS_PORT_A 0u
+#define CRS_PORT_B 1u
+#define CRS_PORT_INTER 2u
+#define CRS_PORT_HOST 3u
+
+/* Counter indices */
+#define CRS_EV_N 112u
+#define CRS_EV_IN_BASE(p) (16u * (unsigned)(p))
+#define CRS_EV_RX_FRAMES 0u
+#define CRS_EV_RX_BAD_FCS 1u
+#define CRS_EV_RX_SIZE_ERR 2u
+#define CRS_EV_RX_RUNT 3u
+#define CRS_EV_RX_TRUNC 4u
+#define CRS_EV_RX_BAD_PATH 5u
+#define CRS_EV_RX_UNTAGGED 6u
+#define CRS_EV_RX_OWN 8u
+#define CRS_EV_DUP_FWD 9u
+#define CRS_EV_DUP_INTER 10u
+#define CRS_EV_DUP_HOST 11u
+#define CRS_EV_MODE_DROP 12u
+#define CRS_EV_SA_DROP 13u
+#define CRS_EV_LOCAL_DROP 14u
+#define CRS_EV_REBOOT_DROP 15u
+#define CRS_EV_OUT_BASE(e) (64u + 8u * (unsigned)(e))
+#define CRS_EV_TX_FRAMES 0u
+#define CRS_EV_TX_ERR 1u
+#define CRS_EV_DROP_EXPRESS 2u
+#define CRS_EV_DROP_NORMAL 3u
+#define CRS_EV_DROP_HELD_ERR 4u
+#define CRS_EV_PRED_MISMATCH 5u
+#define CRS_EV_GLOBAL_BASE 96u
+#define CRS_EV_BEHIND 0u
+#define CRS_EV_TWIN_LOSS 1u
+#define CRS_EV_STASH_OVF 2u
+#define CRS_EV_NODE_REFUSED 3u
+#define CRS_EV_PROXY_REFUSED 4u
+#define CRS_EV_NO_TARGET 5u
+
+#define CRS_COUNTER_IN(p, ev) CRS_REG_COUNTER_N(CRS_EV_IN_BASE(p) + (ev))
+#define CRS_COUNTER_OUT(e, ev) CRS_REG_COUNTER_N(CRS_EV_OUT_BASE(e) + (ev))
+#define CRS_COUNTER_GLOBAL(ev) CRS_REG_COUNTER_N(CRS_EV_GLOBAL_BASE + (ev))
+
+#endif
