@@ -1,0 +1,212 @@
+// Protocol and twin-consistency assertions for crs_history.
+`include "crs_defs.vh"
+
+module crs_history_checker #(
+    parameter int ROWS    = 256,
+    parameter int ROW_W   = 8,
+    parameter int ENTRY_W = 273
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   init_done,
+    input logic                   req_valid,
+    input logic [`CRS_HOPK_W-1:0] req_kind,
+    input logic [`CRS_PORT_W-1:0] req_port,
+    input logic [           47:0] req_mac,
+    input logic [           15:0] req_seq,
+    input logic [ `CRS_DIR_W-1:0] req_dirs,
+    input logic                   rsp_valid,
+    input logic [ `CRS_DIR_W-1:0] rsp_dup,
+    input logic                   rsp_behind,
+    input logic                   ev_behind,
+    input logic                   ev_stash_ovf,
+    input logic                   ev_twin_loss,
+    // internal
+    input logic                   init_busy,
+    input logic [      ROW_W-1:0] init_row,
+    input logic                   slot_check,
+    input logic [    4*ROW_W-1:0] slot_rows,
+    input logic [    ENTRY_W-1:0] slot_entry  [0:3],
+    input logic                   write,
+    input logic [            1:0] write_way,
+    input logic [      ROW_W-1:0] write_row,
+    input logic [    ENTRY_W-1:0] write_entry,
+    input logic [            3:0] sweep_write,
+    input logic [      ROW_W-1:0] sweep_row
+);
+
+  localparam int HIST_AT = `CRS_LK_HIST_AT;
+  localparam int DIRS_AT = `CRS_LK_DIRS_AT;
+
+  // REQUEST HISTORY
+  logic test_at[1:HIST_AT];
+  logic end_at[1:HIST_AT];
+  logic [`CRS_PORT_W-1:0] port_at[1:HIST_AT];
+  logic [47:0] mac_at[1:HIST_AT];
+  logic [15:0] seq_at[1:HIST_AT];
+  logic [`CRS_DIR_W-1:0] dirs_answered;  // req_dirs of the op answered now
+
+  wire test_now = req_valid && (req_kind == `CRS_HOPK_TEST);
+  wire end_now = req_valid && (req_kind == `CRS_HOPK_COMMIT || req_kind == `CRS_HOPK_CLEAR);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 1; i <= HIST_AT; i++) begin
+        test_at[i] <= 1'b0;
+        end_at[i]  <= 1'b0;
+      end
+    end else begin
+      test_at[1] <= test_now;
+      end_at[1]  <= end_now;
+      for (int i = 2; i <= HIST_AT; i++) begin
+        test_at[i] <= test_at[i-1];
+        end_at[i]  <= end_at[i-1];
+      end
+    end
+    port_at[1] <= req_port;
+    mac_at[1]  <= req_mac;
+    seq_at[1]  <= req_seq;
+    for (int i = 2; i <= HIST_AT; i++) begin
+      port_at[i] <= port_at[i-1];
+      mac_at[i]  <= mac_at[i-1];
+      seq_at[i]  <= seq_at[i-1];
+    end
+    if (test_at[DIRS_AT]) dirs_answered <= req_dirs;
+  end
+
+  // SHADOW PENDING RECORDS
+  // A test opens its port's record and an end op closes it, both taken in
+  // issue order at the response cycle.
+  logic [1:0] open_valid;
+  logic [47:0] open_mac[0:1];
+  logic [15:0] open_seq[0:1];
+  logic [`CRS_DIR_W-1:0] open_dirs[0:1];
+
+  wire answer_port = port_at[HIST_AT][0];
+  wire [`CRS_DIR_W-1:0] taken = dirs_answered & ~rsp_dup;
+  wire                   twin_open = open_valid[!answer_port] &&
+      (open_mac[!answer_port] == mac_at[HIST_AT]) && (open_seq[!answer_port] == seq_at[HIST_AT]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid <= 2'b00;
+    end else begin
+      if (rsp_valid) begin
+        open_valid[answer_port] <= 1'b1;
+        open_mac[answer_port]   <= mac_at[HIST_AT];
+        open_seq[answer_port]   <= seq_at[HIST_AT];
+        open_dirs[answer_port]  <= rsp_behind ? '0 : taken;
+      end
+      if (end_at[HIST_AT]) open_valid[answer_port] <= 1'b0;
+    end
+  end
+
+  // SHADOW TABLE
+  // Every write is recorded when it is decided, so the shadow always holds the
+  // newest value of each slot, whether or not the RAM has it yet.
+  logic [ENTRY_W-1:0] shadow[0:3][0:ROWS-1];
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < 4; w++) begin
+      if (init_busy) shadow[w][init_row] <= '0;
+    end
+    for (int w = 0; w < 4; w++) begin
+      if (sweep_write[w]) shadow[w][sweep_row] <= '0;
+    end
+    if (write) shadow[write_way][write_row] <= write_entry;
+  end
+
+  // PROTOCOL
+  a_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |=> !req_valid);
+
+  a_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> init_done);
+
+  a_ring_port :
+  assert property (@(posedge clk) disable iff (!rst_n) test_now |-> req_port[1] == 1'b0);
+
+  a_init_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+
+  // RESPONSE TIMING
+  a_rsp_at :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == test_at[HIST_AT]);
+
+  a_behind_all :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp_behind |-> &rsp_dup);
+
+  a_behind_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_behind |-> rsp_valid && rsp_behind);
+
+  a_sweep_no_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write && sweep_write[write_way] &&
+      write_row == sweep_row));
+
+  // NO LOST UPDATE
+  // Every op sees the newest state of each of its four candidate slots.
+  for (genvar w = 0; w < 4; w++) begin : g_slot
+    a_slot_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_check |-> slot_entry[w] == shadow[w][slot_rows[w*ROW_W+:ROW_W]]);
+  end
+
+  // TWIN CONSISTENCY
+  // A twin from the other port answered while the first copy's record is open
+  // must see every direction that copy took, whichever order the RAM saw them.
+  a_no_lost_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && twin_open |-> (open_dirs[!answer_port] & ~rsp_dup) == '0);
+
+  a_never_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && twin_open |-> (open_dirs[!answer_port] & taken) == '0);
+
+  // COVERAGE
+  c_twin_dup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && twin_open && (open_dirs[!answer_port] != '0));
+
+  c_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_behind);
+
+  c_stash_ovf :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_stash_ovf);
+
+  c_twin_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_twin_loss);
+
+endmodule
+
+bind crs_history crs_history_checker #(
+    .ROWS   (ROWS),
+    .ROW_W  (ROW_W),
+    .ENTRY_W(ENTRY_W)
+) u_history_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_done   (init_done),
+    .req_valid   (req_valid),
+    .req_kind    (req_kind),
+    .req_port    (req_port),
+    .req_mac     (req_mac),
+    .req_seq     (req_seq),
+    .req_dirs    (req_dirs),
+    .rsp_valid   (rsp_valid),
+    .rsp_dup     (rsp_dup),
+    .rsp_behind  (rsp_behind),
+    .ev_behind   (ev_behind),
+    .ev_stash_ovf(ev_stash_ovf),
+    .ev_twin_loss(ev_twin_loss),
+    .init_busy   (init_busy_reg),
+    .init_row    (init_row_reg),
+    .slot_check  (s3_valid_reg),
+    .slot_rows   (s3_rows_reg),
+    .slot_entry  (slot_entry),
+    .write       (way_write),
+    .write_way   (s4_way_reg),
+    .write_row   (s4_row_reg),
+    .write_entry (entry_next),
+    .sweep_write (sweep_write),
+    .sweep_row   (sweep_row_reg)
+);

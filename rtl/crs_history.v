@@ -1,0 +1,653 @@
+// Sequence history table for HSR duplicate discard.
+`include "crs_defs.vh"
+
+module crs_history #(
+    parameter ROWS  = 256,
+    parameter ROW_W = 8,
+    parameter STASH = 8
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        tick,
+    input  wire [15:0] cfg_hist_forget,
+    output wire        init_done,
+
+    input wire                   req_valid,
+    input wire [`CRS_HOPK_W-1:0] req_kind,
+    /* verilator lint_off UNUSEDSIGNAL */  // only ring ports use the table
+    input wire [`CRS_PORT_W-1:0] req_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [           47:0] req_mac,
+    input wire [           15:0] req_seq,
+    input wire [ `CRS_DIR_W-1:0] req_dirs,
+
+    output wire                  rsp_valid,
+    output wire [`CRS_DIR_W-1:0] rsp_dup,
+    output wire                  rsp_behind,
+
+    output wire ev_behind,
+    output wire ev_stash_ovf,
+    output wire ev_twin_loss
+);
+
+  localparam WAYS = `CRS_WAYS;
+  localparam WAY_W = 2;
+  localparam MAC_W = 48;
+  localparam SEQ_W = 16;
+  localparam MAP_W = 64;
+  localparam TOP = MAP_W - 1;
+  localparam DIR_W = `CRS_DIR_W;
+  localparam STAMP_W = `CRS_STAMP_W;
+  localparam integer ROW_LAST = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = ROW_LAST[ROW_W-1:0];
+
+  // ENTRY FIELDS
+  localparam F_VALID = 0;
+  localparam F_MAC = F_VALID + 1;
+  localparam F_BASE = F_MAC + MAC_W;
+  localparam F_MAP = F_BASE + SEQ_W;
+  localparam F_AGE = F_MAP + DIR_W * MAP_W;
+  localparam ENTRY_W = F_AGE + STAMP_W;
+
+  localparam STASH_W = (STASH > 1) ? $clog2(STASH) : 1;
+
+  genvar way;
+
+  // TICK STAMP
+  reg [STAMP_W-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {STAMP_W{1'b0}};
+    end else if (tick) begin
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  // INIT WALK
+  reg             init_busy_reg;
+  reg [ROW_W-1:0] init_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy_reg <= 1'b1;
+      init_row_reg  <= {ROW_W{1'b0}};
+    end else if (init_busy_reg) begin
+      init_row_reg <= init_row_reg + 1'b1;
+      if (init_row_reg == LAST_ROW) begin
+        init_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !init_busy_reg;
+
+  // STAGE 0 HASH
+  wire [WAYS*ROW_W-1:0] issue_rows;
+  wire                  issue = req_valid && !init_busy_reg && (req_kind != `CRS_HOPK_NONE);
+
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_hash
+      crs_hash_mac #(
+          .ROW_W(ROW_W),
+          .WAY  (way)
+      ) u_hash (
+          .mac(req_mac),
+          .row(issue_rows[way*ROW_W+:ROW_W])
+      );
+    end
+  endgenerate
+
+  // REQUEST PIPELINE
+  reg                   s1_valid_reg;
+  reg                   s2_valid_reg;
+  reg                   s3_valid_reg;
+  reg                   s4_valid_reg;
+  reg [`CRS_HOPK_W-1:0] s1_kind_reg;
+  reg [`CRS_HOPK_W-1:0] s2_kind_reg;
+  reg [`CRS_HOPK_W-1:0] s3_kind_reg;
+  reg [`CRS_HOPK_W-1:0] s4_kind_reg;
+  reg                   s1_port_reg;  // ring port, A or B
+  reg                   s2_port_reg;
+  reg                   s3_port_reg;
+  reg                   s4_port_reg;
+  reg [      MAC_W-1:0] s1_mac_reg;
+  reg [      MAC_W-1:0] s2_mac_reg;
+  reg [      MAC_W-1:0] s3_mac_reg;
+  reg [      MAC_W-1:0] s4_mac_reg;
+  reg [      SEQ_W-1:0] s1_seq_reg;
+  reg [      SEQ_W-1:0] s2_seq_reg;
+  reg [      SEQ_W-1:0] s3_seq_reg;
+  reg [      SEQ_W-1:0] s4_seq_reg;
+  reg [ WAYS*ROW_W-1:0] s1_rows_reg;
+  reg [ WAYS*ROW_W-1:0] s2_rows_reg;
+  reg [ WAYS*ROW_W-1:0] s3_rows_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue;
+      s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_kind_reg <= req_kind;
+    s1_port_reg <= req_port[0];
+    s1_mac_reg  <= req_mac;
+    s1_seq_reg  <= req_seq;
+    s1_rows_reg <= issue_rows;
+    s2_kind_reg <= s1_kind_reg;
+    s2_port_reg <= s1_port_reg;
+    s2_mac_reg  <= s1_mac_reg;
+    s2_seq_reg  <= s1_seq_reg;
+    s2_rows_reg <= s1_rows_reg;
+    s3_kind_reg <= s2_kind_reg;
+    s3_port_reg <= s2_port_reg;
+    s3_mac_reg  <= s2_mac_reg;
+    s3_seq_reg  <= s2_seq_reg;
+    s3_rows_reg <= s2_rows_reg;
+    s4_kind_reg <= s3_kind_reg;
+    s4_port_reg <= s3_port_reg;
+    s4_mac_reg  <= s3_mac_reg;
+    s4_seq_reg  <= s3_seq_reg;
+  end
+
+  // WRITE STAGES 5 TO 7
+  reg               s5_write_reg;
+  reg               s6_write_reg;
+  reg               s7_write_reg;
+  reg               s6_defer_reg;  // write lost its cycle to a read
+  reg [  WAY_W-1:0] s5_way_reg;
+  reg [  WAY_W-1:0] s6_way_reg;
+  reg [  WAY_W-1:0] s7_way_reg;
+  reg [  ROW_W-1:0] s5_row_reg;
+  reg [  ROW_W-1:0] s6_row_reg;
+  reg [  ROW_W-1:0] s7_row_reg;
+  reg [ENTRY_W-1:0] s5_entry_reg;
+  reg [ENTRY_W-1:0] s6_entry_reg;
+  reg [ENTRY_W-1:0] s7_entry_reg;
+
+  // SWEEP SLOTS
+  // The sweep reads only when no op needs the read data held, and writes only
+  // when no op sits between its read and its bypass check, so it never hides
+  // behind the bypass.
+  localparam SWEEP_READ = 2'd0;
+  localparam SWEEP_CHECK = 2'd1;
+  localparam SWEEP_WRITE = 2'd2;
+
+  reg [1:0] sweep_state_reg;
+  reg [ROW_W-1:0] sweep_row_reg;
+  reg [WAYS-1:0] sweep_kill_reg;  // stale ways still to invalidate
+  reg [WAYS-1:0] sweep_cancel;
+  wire                  ram_idle = !init_busy_reg && !s1_valid_reg && !s5_write_reg &&
+      !(s6_write_reg && s6_defer_reg);
+  wire sweep_read = (sweep_state_reg == SWEEP_READ) && ram_idle && !s2_valid_reg;
+  wire sweep_slot = (sweep_state_reg == SWEEP_WRITE) && ram_idle && !s2_valid_reg && !s3_valid_reg;
+  wire [WAYS-1:0] sweep_write = {WAYS{sweep_slot}} & sweep_kill_reg & ~sweep_cancel;
+
+  // WAY RAMS
+  reg [WAYS-1:0] ram_ce;
+  reg [WAYS-1:0] ram_we;
+  reg [WAYS*ROW_W-1:0] ram_addr;
+  reg [WAYS*ENTRY_W-1:0] ram_wdata;
+  wire [WAYS*ENTRY_W-1:0] ram_rdata;
+
+  // Reads take priority, so a stage 5 write that meets the read of the op
+  // four cycles younger lands one cycle later from stage 6. No read can
+  // fall in that cycle, because ops issue at least two cycles apart.
+  always @(*) begin : b_ram_port
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      ram_ce[w] = 1'b0;
+      ram_we[w] = 1'b0;
+      ram_addr[w*ROW_W+:ROW_W] = s1_rows_reg[w*ROW_W+:ROW_W];
+      ram_wdata[w*ENTRY_W+:ENTRY_W] = s5_entry_reg;
+      if (init_busy_reg) begin
+        ram_ce[w] = 1'b1;
+        ram_we[w] = 1'b1;
+        ram_addr[w*ROW_W+:ROW_W] = init_row_reg;
+        ram_wdata[w*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      end else if (s1_valid_reg) begin
+        ram_ce[w] = 1'b1;
+      end else if (s5_write_reg && (s5_way_reg == w[WAY_W-1:0])) begin
+        ram_ce[w] = 1'b1;
+        ram_we[w] = 1'b1;
+        ram_addr[w*ROW_W+:ROW_W] = s5_row_reg;
+      end else if (s6_write_reg && s6_defer_reg && (s6_way_reg == w[WAY_W-1:0])) begin
+        ram_ce[w] = 1'b1;
+        ram_we[w] = 1'b1;
+        ram_addr[w*ROW_W+:ROW_W] = s6_row_reg;
+        ram_wdata[w*ENTRY_W+:ENTRY_W] = s6_entry_reg;
+      end else if (sweep_read || sweep_write[w]) begin
+        ram_ce[w] = 1'b1;
+        ram_we[w] = sweep_write[w];
+        ram_addr[w*ROW_W+:ROW_W] = sweep_row_reg;
+        ram_wdata[w*ENTRY_W+:ENTRY_W] = {ENTRY_W{1'b0}};
+      end
+    end
+  end
+
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_way
+      crs_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(ENTRY_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_ce[way]),
+          .we   (ram_we[way]),
+          .addr (ram_addr[way*ROW_W+:ROW_W]),
+          .wdata(ram_wdata[way*ENTRY_W+:ENTRY_W]),
+          .rdata(ram_rdata[way*ENTRY_W+:ENTRY_W])
+      );
+    end
+  endgenerate
+
+  // STAGE 2 SLOT ATTRIBUTES
+  reg [        WAYS-1:0] s3_ram_match_reg;
+  reg [        WAYS-1:0] s3_ram_stale_reg;
+  reg [WAYS*STAMP_W-1:0] s3_ram_elapsed_reg;
+  reg [        WAYS-1:0] ram_match;
+  reg [        WAYS-1:0] ram_stale;
+  reg [WAYS*STAMP_W-1:0] ram_elapsed;
+
+  always @(*) begin : b_slot_attr
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      ram_match[w] = ram_rdata[w*ENTRY_W+F_MAC+:MAC_W] == s2_mac_reg;
+      ram_elapsed[w*STAMP_W+:STAMP_W] = now_reg - ram_rdata[w*ENTRY_W+F_AGE+:STAMP_W];
+      ram_stale[w] = ram_elapsed[w*STAMP_W+:STAMP_W] >= cfg_hist_forget;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_ram_match_reg   <= ram_match;
+    s3_ram_stale_reg   <= ram_stale;
+    s3_ram_elapsed_reg <= ram_elapsed;
+  end
+
+  // STAGE 3 BYPASS AND SLOT CHOICE
+  // The read data is still held in this cycle, because the next op reads two
+  // cycles after this one at the earliest. Ops in stages 5 to 7 have entries
+  // that this op's read may have missed, and the youngest of them wins.
+  reg  [ENTRY_W-1:0] slot_entry                        [0:WAYS-1];
+  reg  [   WAYS-1:0] slot_flight;
+  reg  [   WAYS-1:0] slot_hit;
+  reg  [   WAYS-1:0] slot_free;
+  reg  [  STAMP_W:0] slot_key                          [0:WAYS-1];
+  reg  [  ROW_W-1:0] slot_row;
+  reg                slot_match;
+  reg                slot_stale;
+  reg  [  WAY_W-1:0] pick_low;
+  reg  [  WAY_W-1:0] pick_high;
+  reg  [  WAY_W-1:0] pick_oldest;
+  reg  [  WAY_W-1:0] pick_way;
+  reg                pick_hit;
+  reg                pick_evict;
+
+  wire [  WAY_W-1:0] first_hit = first_way(slot_hit);
+  wire [  WAY_W-1:0] first_free = first_way(slot_free);
+
+  always @(*) begin : b_slot_pick
+    integer w;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      slot_row = s3_rows_reg[w*ROW_W+:ROW_W];
+      slot_flight[w] = 1'b1;
+      if (s5_write_reg && (s5_way_reg == w[WAY_W-1:0]) && (s5_row_reg == slot_row)) begin
+        slot_entry[w] = s5_entry_reg;
+      end else if (s6_write_reg && (s6_way_reg == w[WAY_W-1:0]) && (s6_row_reg == slot_row)) begin
+        slot_entry[w] = s6_entry_reg;
+      end else if (s7_write_reg && (s7_way_reg == w[WAY_W-1:0]) && (s7_row_reg == slot_row)) begin
+        slot_entry[w] = s7_entry_reg;
+      end else begin
+        slot_entry[w]  = ram_rdata[w*ENTRY_W+:ENTRY_W];
+        slot_flight[w] = 1'b0;
+      end
+
+      // An entry still in flight was written this tick and is never stale.
+      slot_match = slot_flight[w] ? (slot_entry[w][F_MAC+:MAC_W] == s3_mac_reg) :
+          s3_ram_match_reg[w];
+      slot_stale = !slot_flight[w] && s3_ram_stale_reg[w];
+      slot_hit[w] = slot_entry[w][F_VALID] && slot_match && !slot_stale;
+      slot_free[w] = !slot_entry[w][F_VALID] || slot_stale;
+      slot_key[w] = {!slot_flight[w], s3_ram_elapsed_reg[w*STAMP_W+:STAMP_W]};
+    end
+
+    // oldest live slot, in-flight slots last, ties to the lower way
+    pick_low = (slot_key[1] > slot_key[0]) ? 2'd1 : 2'd0;
+    pick_high = (slot_key[3] > slot_key[2]) ? 2'd3 : 2'd2;
+    pick_oldest = (slot_key[pick_high] > slot_key[pick_low]) ? pick_high : pick_low;
+
+    pick_hit = |slot_hit;
+    pick_evict = 1'b0;
+    if (pick_hit) begin
+      pick_way = first_hit;
+    end else if (|slot_free) begin
+      pick_way = first_free;
+    end else begin
+      pick_way   = pick_oldest;
+      pick_evict = 1'b1;
+    end
+  end
+
+  function [WAY_W-1:0] first_way;
+    input [WAYS-1:0] set;
+    integer i;
+    begin
+      first_way = {WAY_W{1'b0}};
+      for (i = WAYS - 1; i >= 0; i = i - 1) begin
+        if (set[i]) first_way = i[WAY_W-1:0];
+      end
+    end
+  endfunction
+
+  // PENDING RECORDS, ONE PER RING PORT
+  reg [1:0] rec_valid_reg;
+  reg [1:0] rec_held_reg;  // held in the record only, entry untouched
+  reg [MAC_W-1:0] rec_mac_reg[0:1];
+  reg [SEQ_W-1:0] rec_seq_reg[0:1];
+  reg [DIR_W-1:0] rec_dirs_reg[0:1];
+  reg [DIR_W-1:0] rec_twin_reg[0:1];  // directions a twin was refused for
+
+  // Records change only at the end of stage 4, and no op is in stage 4 while
+  // this one is in stage 3, so the compare can be made a cycle early.
+  wire own_match = rec_valid_reg[s3_port_reg] && (rec_mac_reg[s3_port_reg] == s3_mac_reg) &&
+      (rec_seq_reg[s3_port_reg] == s3_seq_reg);
+  wire other_match = rec_valid_reg[!s3_port_reg] && (rec_mac_reg[!s3_port_reg] == s3_mac_reg) &&
+      (rec_seq_reg[!s3_port_reg] == s3_seq_reg);
+
+  // STASH
+  // The stash is in flops and changes only at the end of stage 4, so its
+  // search in stage 3 is always current and needs no bypass.
+  wire stash_hit;
+  wire [STASH_W-1:0] stash_hit_index;
+  wire [ENTRY_W-1:0] stash_hit_entry;
+  wire [STASH_W-1:0] stash_put_index;
+  wire stash_put_live;
+  reg stash_write;
+  reg [STASH_W-1:0] stash_write_index;
+  reg [ENTRY_W-1:0] stash_write_entry;
+
+  crs_history_stash #(
+      .STASH  (STASH),
+      .ENTRY_W(ENTRY_W),
+      .F_MAC  (F_MAC),
+      .F_AGE  (F_AGE),
+      .INDEX_W(STASH_W)
+  ) u_stash (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now_reg),
+      .forget     (cfg_hist_forget),
+      .find_mac   (s3_mac_reg),
+      .find_hit   (stash_hit),
+      .find_index (stash_hit_index),
+      .find_entry (stash_hit_entry),
+      .put_index  (stash_put_index),
+      .put_live   (stash_put_live),
+      .write      (stash_write),
+      .write_index(stash_write_index),
+      .write_entry(stash_write_entry)
+  );
+
+  reg               s4_hit_reg;
+  reg               s4_in_stash_reg;
+  reg               s4_evict_reg;
+  reg               s4_put_live_reg;
+  reg               s4_own_reg;
+  reg               s4_other_reg;
+  reg [  WAY_W-1:0] s4_way_reg;
+  reg [  ROW_W-1:0] s4_row_reg;
+  reg [STASH_W-1:0] s4_stash_index_reg;  // entry found, or place for the victim
+  reg [ENTRY_W-1:0] s4_entry_reg;
+
+  always @(posedge clk) begin
+    s4_hit_reg <= pick_hit || stash_hit;
+    s4_in_stash_reg <= !pick_hit && stash_hit;
+    s4_evict_reg <= pick_evict;
+    s4_put_live_reg <= stash_put_live;
+    s4_own_reg <= own_match;
+    s4_other_reg <= other_match;
+    s4_way_reg <= pick_way;
+    s4_row_reg <= s3_rows_reg[pick_way*ROW_W+:ROW_W];
+    s4_stash_index_reg <= (!pick_hit && stash_hit) ? stash_hit_index : stash_put_index;
+    s4_entry_reg <= (!pick_hit && stash_hit) ? stash_hit_entry : slot_entry[pick_way];
+  end
+
+  // STAGE 4 WINDOW
+  wire [SEQ_W-1:0] entry_base = s4_entry_reg[F_BASE+:SEQ_W];
+  wire [SEQ_W-1:0] distance = s4_seq_reg - entry_base;
+  wire [SEQ_W-1:0] slide = distance - TOP[SEQ_W-1:0];
+  wire [SEQ_W-1:0] top_base = s4_seq_reg - TOP[SEQ_W-1:0];
+  wire             behind = s4_hit_reg && distance[SEQ_W-1];
+  wire             in_window = s4_hit_reg && (distance[SEQ_W-1:6] == 0);
+  wire [MAP_W-1:0] position = {{(MAP_W - 1) {1'b0}}, 1'b1} << distance[5:0];
+
+  reg  [DIR_W-1:0] seen;
+  reg  [MAP_W-1:0] map_now                                                  [0:DIR_W-1];
+  reg  [MAP_W-1:0] map_slid                                                 [0:DIR_W-1];
+
+  always @(*) begin : b_window
+    integer k;
+    for (k = 0; k < DIR_W; k = k + 1) begin
+      map_now[k] = s4_entry_reg[F_MAP+k*MAP_W+:MAP_W];
+      seen[k] = map_now[k][distance[5:0]];
+      map_slid[k] = (slide[SEQ_W-1:6] != 0) ? {MAP_W{1'b0}} : map_now[k] >> slide[5:0];
+    end
+  end
+
+  // STAGE 4 MODIFY
+  wire               port = s4_port_reg;
+  wire               test = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_TEST);
+  wire               commit = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_COMMIT);
+  wire               clear = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_CLEAR);
+  wire [  DIR_W-1:0] own_dirs = rec_dirs_reg[port];
+  wire [  DIR_W-1:0] other_dirs = rec_dirs_reg[!port];
+
+  reg  [  DIR_W-1:0] dup;
+  reg  [  DIR_W-1:0] set_dirs;  // bits to set at the sequence
+  reg  [  DIR_W-1:0] drop_dirs;  // pending bits to clear
+  reg                place;  // commit of a held frame, slide or allocate
+  reg                write;
+  reg                twin_loss;
+  reg  [ENTRY_W-1:0] entry_next;
+
+  always @(*) begin : b_modify
+    integer k;
+    k   = 0;
+    dup = {DIR_W{behind}};
+    if (in_window) dup = dup | seen;
+    if (s4_other_reg) dup = dup | other_dirs;
+
+    set_dirs = {DIR_W{1'b0}};
+    drop_dirs = {DIR_W{1'b0}};
+    place = 1'b0;
+    twin_loss = 1'b0;
+    if (test) begin
+      if (in_window) set_dirs = req_dirs & ~dup;
+    end else if (commit && s4_own_reg) begin
+      // req_dirs of a commit names the directions refused at admission
+      if (rec_held_reg[port]) begin
+        set_dirs = own_dirs & ~req_dirs;
+        place = 1'b1;
+      end else begin
+        drop_dirs = own_dirs & req_dirs;
+      end
+      twin_loss = |(rec_twin_reg[port] & req_dirs);
+    end else if (clear && s4_own_reg) begin
+      if (!rec_held_reg[port]) drop_dirs = own_dirs;
+      twin_loss = |rec_twin_reg[port];
+    end
+
+    entry_next = s4_entry_reg;
+    write = 1'b0;
+    if (place && !s4_hit_reg) begin
+      entry_next[F_VALID] = 1'b1;
+      entry_next[F_MAC+:MAC_W] = s4_mac_reg;
+      entry_next[F_BASE+:SEQ_W] = top_base;
+      entry_next[F_AGE+:STAMP_W] = now_reg;
+      for (k = 0; k < DIR_W; k = k + 1) begin
+        entry_next[F_MAP+k*MAP_W+:MAP_W] = {set_dirs[k], {(MAP_W - 1) {1'b0}}};
+      end
+      write = |set_dirs;
+    end else if (place && s4_hit_reg && !in_window && !behind) begin
+      entry_next[F_BASE+:SEQ_W]  = top_base;
+      entry_next[F_AGE+:STAMP_W] = now_reg;
+      for (k = 0; k < DIR_W; k = k + 1) begin
+        entry_next[F_MAP+k*MAP_W+:MAP_W] = map_slid[k] | {set_dirs[k], {(MAP_W - 1) {1'b0}}};
+      end
+      write = |set_dirs;
+    end else if (in_window) begin
+      if (|set_dirs) entry_next[F_AGE+:STAMP_W] = now_reg;
+      for (k = 0; k < DIR_W; k = k + 1) begin
+        entry_next[F_MAP+k*MAP_W+:MAP_W] = (map_now[k] | ({MAP_W{set_dirs[k]}} & position)) &
+            ~({MAP_W{drop_dirs[k]}} & position);
+      end
+      write = |(set_dirs | drop_dirs);
+    end
+  end
+
+  // An entry found in the stash is updated there. A new entry that takes a
+  // live slot pushes the old one into the stash with its window intact.
+  wire evict = write && !s4_hit_reg && s4_evict_reg;
+  wire way_write = write && !s4_in_stash_reg;
+
+  always @(*) begin
+    stash_write       = (write && s4_in_stash_reg) || evict;
+    stash_write_index = s4_stash_index_reg;
+    stash_write_entry = s4_in_stash_reg ? entry_next : s4_entry_reg;
+  end
+
+  // AGING SWEEP
+  // A slot written by an op after the sweep read it is left alone.
+  reg [ WAYS-1:0] sweep_stale;
+  reg [ROW_W-1:0] sweep_row_next;
+
+  always @(*) begin : b_sweep
+    integer w;
+    sweep_row_next = (sweep_row_reg == LAST_ROW) ? {ROW_W{1'b0}} : sweep_row_reg + 1'b1;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      sweep_cancel[w] = way_write && (s4_way_reg == w[WAY_W-1:0]) && (s4_row_reg == sweep_row_reg);
+      sweep_stale[w] = ram_rdata[w*ENTRY_W+F_VALID] &&
+          (ram_elapsed[w*STAMP_W+:STAMP_W] >= cfg_hist_forget) &&
+          !(s5_write_reg && (s5_way_reg == w[WAY_W-1:0]) && (s5_row_reg == sweep_row_reg)) &&
+          !(s6_write_reg && (s6_way_reg == w[WAY_W-1:0]) && (s6_row_reg == sweep_row_reg)) &&
+          !(s7_write_reg && (s7_way_reg == w[WAY_W-1:0]) && (s7_row_reg == sweep_row_reg));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_state_reg <= SWEEP_READ;
+      sweep_row_reg   <= {ROW_W{1'b0}};
+      sweep_kill_reg  <= {WAYS{1'b0}};
+    end else begin
+      case (sweep_state_reg)
+        SWEEP_READ: begin
+          if (sweep_read) sweep_state_reg <= SWEEP_CHECK;
+        end
+        SWEEP_CHECK: begin
+          sweep_kill_reg <= sweep_stale & ~sweep_cancel;
+          if (|(sweep_stale & ~sweep_cancel)) begin
+            sweep_state_reg <= SWEEP_WRITE;
+          end else begin
+            sweep_state_reg <= SWEEP_READ;
+            sweep_row_reg   <= sweep_row_next;
+          end
+        end
+        default: begin
+          sweep_kill_reg <= sweep_kill_reg & ~sweep_cancel;
+          if (sweep_slot || !(|(sweep_kill_reg & ~sweep_cancel))) begin
+            sweep_state_reg <= SWEEP_READ;
+            sweep_row_reg   <= sweep_row_next;
+          end
+        end
+      endcase
+    end
+  end
+
+  // RECORD UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_reg <= 2'b00;
+      rec_held_reg <= 2'b00;
+      rec_dirs_reg[0] <= {DIR_W{1'b0}};
+      rec_dirs_reg[1] <= {DIR_W{1'b0}};
+      rec_twin_reg[0] <= {DIR_W{1'b0}};
+      rec_twin_reg[1] <= {DIR_W{1'b0}};
+    end else if (test) begin
+      rec_valid_reg[port] <= 1'b1;
+      rec_held_reg[port]  <= !in_window;
+      rec_mac_reg[port]   <= s4_mac_reg;
+      rec_seq_reg[port]   <= s4_seq_reg;
+      rec_dirs_reg[port]  <= behind ? {DIR_W{1'b0}} : req_dirs & ~dup;
+      rec_twin_reg[port]  <= {DIR_W{1'b0}};
+      if (s4_other_reg) begin
+        rec_twin_reg[!port] <= rec_twin_reg[!port] | (req_dirs & other_dirs);
+      end
+    end else if (commit || clear) begin
+      rec_valid_reg[port] <= 1'b0;
+    end
+  end
+
+  // STAGE 5 RESPONSE AND WRITE
+  reg             rsp_valid_reg;
+  reg [DIR_W-1:0] rsp_dup_reg;
+  reg             rsp_behind_reg;
+  reg             ev_behind_reg;
+  reg             ev_stash_ovf_reg;
+  reg             ev_twin_loss_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg    <= 1'b0;
+      rsp_dup_reg      <= {DIR_W{1'b0}};
+      rsp_behind_reg   <= 1'b0;
+      ev_behind_reg    <= 1'b0;
+      ev_stash_ovf_reg <= 1'b0;
+      ev_twin_loss_reg <= 1'b0;
+      s5_write_reg     <= 1'b0;
+      s6_write_reg     <= 1'b0;
+      s7_write_reg     <= 1'b0;
+      s6_defer_reg     <= 1'b0;
+    end else begin
+      rsp_valid_reg    <= test;
+      rsp_dup_reg      <= test ? dup : {DIR_W{1'b0}};
+      rsp_behind_reg   <= test && behind;
+      ev_behind_reg    <= test && behind && (req_dirs != 0);
+      ev_stash_ovf_reg <= evict && s4_put_live_reg;
+      ev_twin_loss_reg <= twin_loss;
+      s5_write_reg     <= way_write;
+      s6_write_reg     <= s5_write_reg;
+      s7_write_reg     <= s6_write_reg;
+      s6_defer_reg     <= s5_write_reg && s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s5_way_reg   <= s4_way_reg;
+    s5_row_reg   <= s4_row_reg;
+    s5_entry_reg <= entry_next;
+    s6_way_reg   <= s5_way_reg;
+    s6_row_reg   <= s5_row_reg;
+    s6_entry_reg <= s5_entry_reg;
+    s7_way_reg   <= s6_way_reg;
+    s7_row_reg   <= s6_row_reg;
+    s7_entry_reg <= s6_entry_reg;
+  end
+
+  assign rsp_valid    = rsp_valid_reg;
+  assign rsp_dup      = rsp_dup_reg;
+  assign rsp_behind   = rsp_behind_reg;
+  assign ev_behind    = ev_behind_reg;
+  assign ev_stash_ovf = ev_stash_ovf_reg;
+  assign ev_twin_loss = ev_twin_loss_reg;
+
+endmodule
