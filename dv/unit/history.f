@@ -1,0 +1,1 @@
+dv/unit/history/crs_history_tb.sv
