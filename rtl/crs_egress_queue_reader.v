@@ -1,0 +1,342 @@
+// Egress buffer reader feeding the editor, express before normal.
+`include "crs_defs.vh"
+
+module crs_egress_queue_reader #(
+    parameter integer PORT = 0,
+    parameter integer FIFO_DEPTH = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // FRAME QUEUES
+    input  wire                   queue_express_ready,
+    input  wire                   queue_normal_ready,
+    input  wire [`CRS_PAGE_W-1:0] queue_express_head,
+    input  wire [`CRS_PAGE_W-1:0] queue_normal_head,
+    output reg                    dequeue,
+    output reg                    dequeue_express,
+
+    // WRITER CONTEXTS
+    input wire [            4-1:0] ctx_valid,
+    input wire [4*`CRS_PAGE_W-1:0] ctx_first_page,
+    input wire [            4-1:0] ctx_done,
+    input wire [          4*9-1:0] ctx_words,
+    input wire [ 4*`CRS_LEN_W-1:0] ctx_len,
+    input wire [            4-1:0] ctx_err,
+    input wire [            4-1:0] ctx_held,
+    input wire [ 4*`CRS_LEN_W-1:0] ctx_plen,
+    input wire [         4*22-1:0] ctx_desc,
+    input wire [            4-1:0] pend_valid,
+    input wire [4*`CRS_PAGE_W-1:0] pend_page,
+
+    // PAGE LINKS AND RETURNS
+    output wire [`CRS_PAGE_W-1:0] link_addr,
+    input  wire [`CRS_PAGE_W-1:0] link_data,
+    output reg                    push,
+    output wire                   push_express,
+    output reg  [`CRS_PAGE_W-1:0] push_first,
+    output reg  [`CRS_PAGE_W-1:0] push_last,
+    output reg  [  `CRS_PAGE_W:0] push_count,
+
+    // BUFFER READ PORT
+    output reg         rd_req,
+    output reg  [11:0] rd_addr,
+    input  wire        rd_grant,
+    input  wire [38:0] rdata,
+
+    // EDITOR SIDE
+    output wire                 out_valid,
+    output wire [`CRS_QW_W-1:0] out_data,
+    input  wire                 out_pop,
+
+    output reg drop_held_err
+);
+
+  localparam integer PAGE_W = `CRS_PAGE_W;
+  localparam integer COUNT_W = `CRS_PAGE_W + 1;
+  localparam integer LEN_W = `CRS_LEN_W;
+  localparam integer WORDS_W = 9;
+  localparam integer DESC_W = 22;
+  localparam integer CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam [31:0] FIFO_DEPTH_INT = FIFO_DEPTH;
+  localparam [CREDIT_W-1:0] CREDITS = FIFO_DEPTH_INT[CREDIT_W-1:0];
+  localparam integer RING_EGRESS = (PORT == 0 || PORT == 1) ? 1 : 0;
+
+  // STORED WORD FIELDS
+  localparam integer SW_LAST = 32;
+  localparam integer SW_ERR = 35;
+  localparam integer SD_HELD = 35;
+  localparam integer SD_ERR = 34;
+  localparam integer SD_HOLD = 16;
+
+  // READER STATES
+  localparam [1:0] R_IDLE = 2'd0;
+  localparam [1:0] R_DESC = 2'd1;
+  localparam [1:0] R_DATA = 2'd2;
+  localparam [1:0] R_DROP = 2'd3;
+
+  reg [1:0] state_reg;
+  reg [PAGE_W-1:0] frame_page_reg;
+  reg express_reg;
+  reg [1:0] ctx_reg;
+  reg tracked_reg;  // writer still on this frame
+  reg keep_reg;  // pages kept for a possible resend
+  reg resend_reg;
+  reg [DESC_W-1:0] desc_reg;
+  reg [LEN_W-1:0] plen_reg;
+  reg [LEN_W-1:0] plen_out_reg;
+  reg [WORDS_W-1:0] word_reg;
+  reg [PAGE_W-1:0] page_reg;
+  reg [COUNT_W-1:0] page_count_reg;
+  reg first_out_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+  reg stage1_reg;
+  reg stage1_desc_reg;
+  reg stage1_first_reg;
+  reg stage2_reg;
+  reg stage2_desc_reg;
+  reg stage2_first_reg;
+
+  // HEAD FRAME LOOKUP
+  wire pick_express = queue_express_ready;
+  wire head_ready = queue_express_ready || queue_normal_ready;
+  wire [PAGE_W-1:0] head_page = pick_express ? queue_express_head : queue_normal_head;
+
+  reg head_in_ctx;
+  reg head_in_pend;
+  reg [1:0] head_ctx;
+  integer slot;
+
+  always @(*) begin
+    head_in_ctx  = 1'b0;
+    head_in_pend = 1'b0;
+    head_ctx     = 2'd0;
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      if (ctx_valid[slot] && (ctx_first_page[slot*PAGE_W+:PAGE_W] == head_page)) begin
+        head_in_ctx = 1'b1;
+        head_ctx    = slot[1:0];
+      end
+      if (pend_valid[slot] && (pend_page[slot*PAGE_W+:PAGE_W] == head_page)) begin
+        head_in_pend = 1'b1;
+      end
+    end
+  end
+
+  wire [LEN_W-1:0] hit_len = ctx_len[head_ctx*LEN_W+:LEN_W];
+  wire [LEN_W-1:0] hit_plen = ctx_plen[head_ctx*LEN_W+:LEN_W];
+  wire [DESC_W-1:0] hit_desc = ctx_desc[head_ctx*DESC_W+:DESC_W];
+  wire hit_held = ctx_held[head_ctx];
+  wire hit_done = ctx_done[head_ctx];
+  wire hit_err = ctx_err[head_ctx];
+
+  // Stored descriptor as returned by the buffer.
+  wire ret_held = rdata[SD_HELD];
+  wire ret_err = rdata[SD_ERR];
+  wire [LEN_W-1:0] ret_length = rdata[DESC_W+:LEN_W];
+  wire [DESC_W-1:0] ret_desc = rdata[DESC_W-1:0];
+
+  // FRAME START
+  reg start_held;
+  reg start_err;
+  reg [LEN_W-1:0] start_length;
+  reg [DESC_W-1:0] start_desc;
+
+  always @(*) begin
+    if (state_reg == R_DESC) begin
+      start_held   = ret_held;
+      start_err    = ret_err;
+      start_length = ret_length;
+      start_desc   = ret_desc;
+    end else begin
+      start_held   = hit_held;
+      start_err    = hit_err;
+      start_length = hit_held ? hit_len : hit_plen;
+      start_desc   = hit_desc;
+    end
+  end
+
+  wire start_predicted = (RING_EGRESS != 0) && !start_held &&
+      (start_desc[DESC_W-2:DESC_W-3] == `CRS_PORT_INTER) && (start_length != {LEN_W{1'b0}});
+  wire [LEN_W-1:0] start_plen_out = (start_held || start_predicted) ? start_length : {LEN_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */  // low bits fall out of the divide by 64
+  wire [LEN_W:0] start_pages_sum = {1'b0, start_length} + 13'd67;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [COUNT_W-1:0] start_pages = {{(COUNT_W + 6 - LEN_W - 1) {1'b0}}, start_pages_sum[LEN_W:6]};
+
+  wire start_from_ctx = (state_reg == R_IDLE) && head_ready && head_in_ctx;
+  wire desc_request = (state_reg == R_IDLE) && head_ready && !head_in_ctx && !head_in_pend;
+  wire desc_return = stage2_reg && stage2_desc_reg;
+  wire start_frame = start_from_ctx || desc_return;
+  wire start_drop = start_frame && start_held && start_err;
+
+  // DATA READS
+  wire [3:0] offset = word_reg[3:0];
+  wire [PAGE_W-1:0] read_page = (offset == 4'd0) ? link_data : page_reg;
+  wire written = !tracked_reg || (word_reg <= ctx_words[ctx_reg*WORDS_W+:WORDS_W]);
+  wire data_request = (state_reg == R_DATA) && !stage1_reg && !stage2_reg &&
+      (credit_reg != {CREDIT_W{1'b0}}) && written;
+  wire data_grant = data_request && rd_grant;
+  wire data_return = stage2_reg && !stage2_desc_reg;
+  wire return_last = data_return && rdata[SW_LAST];
+
+  assign link_addr = page_reg;
+
+  always @(*) begin
+    rd_req = desc_request || data_request;
+    rd_addr = desc_request ? {head_page, 4'd0} : {read_page, offset};
+    dequeue = start_from_ctx || (desc_request && rd_grant);
+    dequeue_express = pick_express;
+  end
+
+  // FRAME END
+  wire [WORDS_W-1:0] last_index = word_reg - 1'b1;
+  wire [LEN_W-1:0] actual_len = {1'b0, last_index - 1'b1, 2'b00} +
+      {{(LEN_W - 2) {1'b0}}, rdata[34:33]} + 1'b1;
+  wire resend_now = return_last && keep_reg && !rdata[SW_ERR] && (actual_len > plen_reg);
+
+  // PAGE RETURNS
+  assign push_express = express_reg;
+
+  always @(*) begin
+    push       = 1'b0;
+    push_first = page_reg;
+    push_last  = page_reg;
+    push_count = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+    if (state_reg == R_DROP) begin
+      push = 1'b1;
+    end else if (data_grant && (offset == 4'd0) && !keep_reg) begin
+      push = 1'b1;
+    end else if (return_last && !resend_now) begin
+      push = 1'b1;
+      if (keep_reg) begin
+        push_first = frame_page_reg;
+        push_count = page_count_reg;
+      end
+    end
+  end
+
+  // READER STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= R_IDLE;
+      tracked_reg      <= 1'b0;
+      keep_reg         <= 1'b0;
+      resend_reg       <= 1'b0;
+      first_out_reg    <= 1'b0;
+      stage1_reg       <= 1'b0;
+      stage1_desc_reg  <= 1'b0;
+      stage1_first_reg <= 1'b0;
+      stage2_reg       <= 1'b0;
+      stage2_desc_reg  <= 1'b0;
+      stage2_first_reg <= 1'b0;
+      credit_reg       <= CREDITS;
+      drop_held_err    <= 1'b0;
+      word_reg         <= {WORDS_W{1'b0}};
+      page_count_reg   <= {COUNT_W{1'b0}};
+    end else begin
+      stage1_reg <= (desc_request || data_request) && rd_grant;
+      stage1_desc_reg <= desc_request;
+      stage1_first_reg <= first_out_reg;
+      stage2_reg <= stage1_reg;
+      stage2_desc_reg <= stage1_desc_reg;
+      stage2_first_reg <= stage1_first_reg;
+      credit_reg       <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, data_grant} +
+          {{(CREDIT_W - 1) {1'b0}}, out_pop};
+      drop_held_err <= start_drop;
+
+      // The writer stays done for at least one crossbar period, so it is never missed.
+      if (tracked_reg && ctx_done[ctx_reg]) begin
+        tracked_reg <= 1'b0;
+      end
+
+      case (state_reg)
+        R_IDLE: begin
+          if (start_from_ctx) begin
+            frame_page_reg <= head_page;
+            express_reg    <= pick_express;
+            ctx_reg        <= head_ctx;
+            tracked_reg    <= !hit_done;
+          end else if (desc_request && rd_grant) begin
+            frame_page_reg <= head_page;
+            express_reg    <= pick_express;
+            tracked_reg    <= 1'b0;
+            state_reg      <= R_DESC;
+          end
+        end
+
+        R_DATA: begin
+          if (data_grant) begin
+            word_reg      <= word_reg + 1'b1;
+            first_out_reg <= 1'b0;
+            if (offset == 4'd0) begin
+              page_reg       <= link_data;
+              page_count_reg <= page_count_reg + 1'b1;
+            end
+          end
+          if (resend_now) begin
+            word_reg          <= {{(WORDS_W - 1) {1'b0}}, 1'b1};
+            page_reg          <= frame_page_reg;
+            page_count_reg    <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+            first_out_reg     <= 1'b1;
+            resend_reg        <= 1'b1;
+            keep_reg          <= 1'b0;
+            plen_out_reg      <= actual_len;
+            desc_reg[SD_HOLD] <= 1'b1;
+          end else if (return_last) begin
+            state_reg <= R_IDLE;
+          end
+        end
+
+        R_DROP: begin
+          page_reg       <= link_data;
+          page_count_reg <= page_count_reg - 1'b1;
+          if (page_count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
+            state_reg <= R_IDLE;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      if (start_frame) begin
+        desc_reg     <= start_desc;
+        plen_reg     <= start_length;
+        plen_out_reg <= start_plen_out;
+        keep_reg     <= start_predicted;
+        resend_reg   <= 1'b0;
+        page_reg     <= start_from_ctx ? head_page : frame_page_reg;
+        if (start_drop) begin
+          page_count_reg <= start_pages;
+          state_reg      <= R_DROP;
+        end else begin
+          word_reg       <= {{(WORDS_W - 1) {1'b0}}, 1'b1};
+          page_count_reg <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          first_out_reg  <= 1'b1;
+          state_reg      <= R_DATA;
+        end
+      end
+    end
+  end
+
+  // EDITOR WORD
+  wire [DESC_W-1:0] out_desc = stage2_first_reg ? desc_reg : {DESC_W{1'b0}};
+
+  assign out_valid = data_return;
+  assign out_data = {
+    stage2_first_reg & resend_reg,
+    stage2_first_reg ? plen_out_reg : {LEN_W{1'b0}},
+    out_desc[15:0],
+    out_desc[SD_HOLD],
+    out_desc[17],
+    out_desc[18],
+    out_desc[20:19],
+    out_desc[21],
+    rdata[SW_ERR],
+    rdata[34:33],
+    rdata[SW_LAST],
+    stage2_first_reg,
+    rdata[31:0]
+  };
+
+endmodule
