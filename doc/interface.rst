@@ -215,9 +215,9 @@ Mode
 With ``MODE.ring_on`` clear, nothing is accepted from or sent to ports A and B. With
 ``MODE.redbox_on`` clear, nothing is accepted from or sent to the interlink, and proxy learning
 stops. A frame whose only outputs are removed by the mode is dropped and counted ``MODE_DROP`` on
-its input. A write to ``MODE`` applies to every header decision taken after its write response,
-and frames decided earlier finish as decided. For decisions taken between the write's acceptance
-and its response the old or the new mode may apply.
+its input. A write to ``MODE`` applies to every frame whose byte 23 arrives after the write
+response. A frame whose byte 23 arrived earlier may be decided under the old or the new mode, and
+a frame already decided finishes as decided.
 
 Reboot interval
 ~~~~~~~~~~~~~~~

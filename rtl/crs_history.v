@@ -83,8 +83,17 @@ module crs_history #(
   assign init_done = !init_busy_reg;
 
   // STAGE 0 HASH
+  // A request of kind NONE relocates the stash entry the stash offers, and
+  // carries that entry's age stamp in the sequence field.
+  wire                  move_valid;
+  wire [   MAC_W-1:0]   move_mac;
+  wire [ STAMP_W-1:0]   move_age;
+  wire                  relocate = req_valid && !init_busy_reg &&
+      (req_kind == `CRS_HOPK_NONE) && move_valid;
+  wire                  issue = relocate ||
+      (req_valid && !init_busy_reg && (req_kind != `CRS_HOPK_NONE));
+  wire [   MAC_W-1:0]   issue_mac = relocate ? move_mac : req_mac;
   wire [WAYS*ROW_W-1:0] issue_rows;
-  wire                  issue = req_valid && !init_busy_reg && (req_kind != `CRS_HOPK_NONE);
 
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_hash
@@ -92,7 +101,7 @@ module crs_history #(
           .ROW_W(ROW_W),
           .WAY  (way)
       ) u_hash (
-          .mac(req_mac),
+          .mac(issue_mac),
           .row(issue_rows[way*ROW_W+:ROW_W])
       );
     end
@@ -140,8 +149,8 @@ module crs_history #(
   always @(posedge clk) begin
     s1_kind_reg <= req_kind;
     s1_port_reg <= req_port[0];
-    s1_mac_reg  <= req_mac;
-    s1_seq_reg  <= req_seq;
+    s1_mac_reg  <= issue_mac;
+    s1_seq_reg  <= relocate ? move_age : req_seq;
     s1_rows_reg <= issue_rows;
     s2_kind_reg <= s1_kind_reg;
     s2_port_reg <= s1_port_reg;
@@ -267,10 +276,13 @@ module crs_history #(
     end
   end
 
+  reg [STAMP_W-1:0] s3_move_elapsed_reg;
+
   always @(posedge clk) begin
-    s3_ram_match_reg   <= ram_match;
-    s3_ram_stale_reg   <= ram_stale;
-    s3_ram_elapsed_reg <= ram_elapsed;
+    s3_ram_match_reg    <= ram_match;
+    s3_ram_stale_reg    <= ram_stale;
+    s3_ram_elapsed_reg  <= ram_elapsed;
+    s3_move_elapsed_reg <= now_reg - s2_seq_reg;
   end
 
   // STAGE 3 BYPASS AND SLOT CHOICE
@@ -365,13 +377,17 @@ module crs_history #(
 
   // STASH
   // The stash is in flops and changes only at the end of stage 4, so its
-  // search in stage 3 is always current and needs no bypass.
+  // search in stage 3 is always current and needs no bypass. A relocation
+  // borrows the search in stage 4, where no op can be in stage 3, to fetch
+  // the entry it moves.
+  wire move_now = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_NONE);
   wire stash_hit;
   wire [STASH_W-1:0] stash_hit_index;
   wire [ENTRY_W-1:0] stash_hit_entry;
   wire [STASH_W-1:0] stash_put_index;
   wire stash_put_live;
   reg stash_write;
+  reg stash_write_valid;
   reg [STASH_W-1:0] stash_write_index;
   reg [ENTRY_W-1:0] stash_write_entry;
 
@@ -384,20 +400,35 @@ module crs_history #(
   ) u_stash (
       .clk        (clk),
       .rst_n      (rst_n),
+      .tick       (tick),
       .now        (now_reg),
       .forget     (cfg_hist_forget),
-      .find_mac   (s3_mac_reg),
+      .find_mac   (move_now ? s4_mac_reg : s3_mac_reg),
       .find_hit   (stash_hit),
       .find_index (stash_hit_index),
       .find_entry (stash_hit_entry),
       .put_index  (stash_put_index),
       .put_live   (stash_put_live),
+      .move_valid (move_valid),
+      .move_mac   (move_mac),
+      .move_age   (move_age),
+      .claim      (relocate),
       .write      (stash_write),
+      .write_valid(stash_write_valid),
       .write_index(stash_write_index),
       .write_entry(stash_write_entry)
   );
 
+  // A relocation moves its entry into a free or stale candidate. With all
+  // four live it displaces the oldest, but only one older than the entry it
+  // moves, so the stash keeps the oldest entries and no two entries can keep
+  // trading places.
+  wire s3_move = s3_kind_reg == `CRS_HOPK_NONE;
+  wire move_older = slot_key[pick_oldest] > {1'b1, s3_move_elapsed_reg};
+  wire move_fits = !pick_hit && stash_hit && (!pick_evict || move_older);
+
   reg               s4_hit_reg;
+  reg               s4_move_reg;  // relocation has a slot for its entry
   reg               s4_in_stash_reg;
   reg               s4_evict_reg;
   reg               s4_put_live_reg;
@@ -411,6 +442,7 @@ module crs_history #(
   always @(posedge clk) begin
     s4_hit_reg <= pick_hit || stash_hit;
     s4_in_stash_reg <= !pick_hit && stash_hit;
+    s4_move_reg <= s3_move && move_fits;
     s4_evict_reg <= pick_evict;
     s4_put_live_reg <= stash_put_live;
     s4_own_reg <= own_match;
@@ -418,7 +450,7 @@ module crs_history #(
     s4_way_reg <= pick_way;
     s4_row_reg <= s3_rows_reg[pick_way*ROW_W+:ROW_W];
     s4_stash_index_reg <= (!pick_hit && stash_hit) ? stash_hit_index : stash_put_index;
-    s4_entry_reg <= (!pick_hit && stash_hit) ? stash_hit_entry : slot_entry[pick_way];
+    s4_entry_reg <= (!pick_hit && stash_hit && !s3_move) ? stash_hit_entry : slot_entry[pick_way];
   end
 
   // STAGE 4 WINDOW
@@ -448,6 +480,7 @@ module crs_history #(
   wire               test = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_TEST);
   wire               commit = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_COMMIT);
   wire               clear = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_CLEAR);
+  wire               move = move_now && s4_move_reg && stash_hit;
   wire [  DIR_W-1:0] own_dirs = rec_dirs_reg[port];
   wire [  DIR_W-1:0] other_dirs = rec_dirs_reg[!port];
 
@@ -488,7 +521,9 @@ module crs_history #(
 
     entry_next = s4_entry_reg;
     write = 1'b0;
-    if (place && !s4_hit_reg) begin
+    if (move) begin
+      entry_next = stash_hit_entry;
+    end else if (place && !s4_hit_reg) begin
       entry_next[F_VALID] = 1'b1;
       entry_next[F_MAC+:MAC_W] = s4_mac_reg;
       entry_next[F_BASE+:SEQ_W] = top_base;
@@ -496,14 +531,14 @@ module crs_history #(
       for (k = 0; k < DIR_W; k = k + 1) begin
         entry_next[F_MAP+k*MAP_W+:MAP_W] = {set_dirs[k], {(MAP_W - 1) {1'b0}}};
       end
-      write = |set_dirs;
+      write = 1'b1;
     end else if (place && s4_hit_reg && !in_window && !behind) begin
       entry_next[F_BASE+:SEQ_W]  = top_base;
       entry_next[F_AGE+:STAMP_W] = now_reg;
       for (k = 0; k < DIR_W; k = k + 1) begin
         entry_next[F_MAP+k*MAP_W+:MAP_W] = map_slid[k] | {set_dirs[k], {(MAP_W - 1) {1'b0}}};
       end
-      write = |set_dirs;
+      write = 1'b1;
     end else if (in_window) begin
       if (|set_dirs) entry_next[F_AGE+:STAMP_W] = now_reg;
       for (k = 0; k < DIR_W; k = k + 1) begin
@@ -515,14 +550,16 @@ module crs_history #(
   end
 
   // An entry found in the stash is updated there. A new entry that takes a
-  // live slot pushes the old one into the stash with its window intact.
+  // live slot pushes the old one into the stash with its window intact, and
+  // a relocation swaps its entry with the slot it takes.
   wire evict = write && !s4_hit_reg && s4_evict_reg;
-  wire way_write = write && !s4_in_stash_reg;
+  wire way_write = (write && !s4_in_stash_reg) || move;
 
   always @(*) begin
-    stash_write       = (write && s4_in_stash_reg) || evict;
+    stash_write       = (write && s4_in_stash_reg) || evict || move;
+    stash_write_valid = !move || s4_evict_reg;
     stash_write_index = s4_stash_index_reg;
-    stash_write_entry = s4_in_stash_reg ? entry_next : s4_entry_reg;
+    stash_write_entry = (s4_in_stash_reg && !move) ? entry_next : s4_entry_reg;
   end
 
   // AGING SWEEP
@@ -574,6 +611,10 @@ module crs_history #(
   end
 
   // RECORD UPDATE
+  // A frame that wants nothing or is behind leaves no record, so its end op
+  // finds none and changes nothing.
+  wire record_opens = (req_dirs != {DIR_W{1'b0}}) && !behind;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_valid_reg <= 2'b00;
@@ -583,13 +624,13 @@ module crs_history #(
       rec_twin_reg[0] <= {DIR_W{1'b0}};
       rec_twin_reg[1] <= {DIR_W{1'b0}};
     end else if (test) begin
-      rec_valid_reg[port] <= 1'b1;
+      rec_valid_reg[port] <= record_opens;
       rec_held_reg[port]  <= !in_window;
       rec_mac_reg[port]   <= s4_mac_reg;
       rec_seq_reg[port]   <= s4_seq_reg;
-      rec_dirs_reg[port]  <= behind ? {DIR_W{1'b0}} : req_dirs & ~dup;
+      rec_dirs_reg[port]  <= req_dirs & ~dup;
       rec_twin_reg[port]  <= {DIR_W{1'b0}};
-      if (s4_other_reg) begin
+      if (record_opens && s4_other_reg) begin
         rec_twin_reg[!port] <= rec_twin_reg[!port] | (req_dirs & other_dirs);
       end
     end else if (commit || clear) begin

@@ -8,6 +8,7 @@ module crs_history_stash #(
 ) (
     input wire        clk,
     input wire        rst_n,
+    input wire        tick,
     input wire [15:0] now,
     input wire [15:0] forget,
 
@@ -18,7 +19,13 @@ module crs_history_stash #(
     output reg  [INDEX_W-1:0] put_index,   // free entry, else the oldest
     output reg                put_live,    // put_index holds a live entry
 
+    output reg                move_valid,  // an entry waits for relocation
+    output reg  [       47:0] move_mac,
+    output reg  [       15:0] move_age,
+    input  wire               claim,       // a relocation took the entry offered
+
     input wire               write,
+    input wire               write_valid,  // low frees the entry
     input wire [INDEX_W-1:0] write_index,
     input wire [ENTRY_W-1:0] write_entry
 );
@@ -26,6 +33,8 @@ module crs_history_stash #(
   localparam STAMP_W = 16;
 
   reg [  STASH-1:0] valid_reg;
+  reg [INDEX_W-1:0] move_index;
+  reg [  STASH-1:0] tried_reg;  // relocated without success since the last tick
   reg [ENTRY_W-1:0] entry_reg  [0:STASH-1];
 
   reg [STAMP_W-1:0] elapsed    [0:STASH-1];
@@ -73,16 +82,57 @@ module crs_history_stash #(
     end
   end
 
-  // UPDATE
-  // Stale entries are dropped as soon as they are seen, so a stamp never wraps
-  // round into the live range.
+  // RELOCATION CANDIDATE
+  // The oldest live entry not yet tried goes first. The choice is a cycle old
+  // when a relocation takes it, which is safe because the relocation looks the
+  // entry up again by MAC.
+  reg               pick_valid;
+  reg [INDEX_W-1:0] pick_index;
+  reg [STAMP_W-1:0] pick_elapsed;
+
+  always @(*) begin : b_pick
+    integer i;
+    pick_valid   = 1'b0;
+    pick_index   = {INDEX_W{1'b0}};
+    pick_elapsed = {STAMP_W{1'b0}};
+    for (i = 0; i < STASH; i = i + 1) begin
+      if (live[i] && !tried_reg[i] && (!pick_valid || (elapsed[i] > pick_elapsed))) begin
+        pick_valid   = 1'b1;
+        pick_index   = i[INDEX_W-1:0];
+        pick_elapsed = elapsed[i];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      move_valid <= 1'b0;
+    end else begin
+      move_valid <= pick_valid;
+    end
+    move_index <= pick_index;
+    move_mac   <= entry_reg[pick_index][F_MAC+:48];
+    move_age   <= entry_reg[pick_index][F_AGE+:STAMP_W];
+  end
+
+  // UPDATE
+  // Stale entries are dropped as soon as they are seen, so a stamp never wraps
+  // round into the live range. A tick can free way slots, so it makes every
+  // entry worth another relocation.
+  always @(posedge clk) begin : b_update
+    integer i;
+    if (!rst_n) begin
       valid_reg <= {STASH{1'b0}};
+      tried_reg <= {STASH{1'b0}};
     end else begin
       valid_reg <= valid_reg & ~stale;
+      if (tick) tried_reg <= {STASH{1'b0}};
+      for (i = 0; i < STASH; i = i + 1) begin
+        if (claim && (move_index == i[INDEX_W-1:0])) tried_reg[i] <= 1'b1;
+      end
       if (write) begin
-        valid_reg[write_index] <= 1'b1;
+        valid_reg[write_index] <= write_valid;
+        tried_reg[write_index] <= 1'b0;
       end
     end
   end
