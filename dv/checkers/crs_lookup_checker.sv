@@ -1,0 +1,150 @@
+// Assertions bound into crs_lookup.
+`include "crs_defs.vh"
+
+module crs_lookup_checker (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             init_done,
+    input logic [          `CRS_NPORTS-1:0] op_valid,
+    input logic [          `CRS_NPORTS-1:0] op_ready,
+    input logic [`CRS_NPORTS*`CRS_OP_W-1:0] op_data,
+    input logic [          `CRS_NPORTS-1:0] dec_valid,
+    input logic [          `CRS_NPORTS-1:0] dec_mask,
+    input logic [           `CRS_RSN_W-1:0] dec_reason,
+    input logic                             hist_req_valid,
+    input logic [           `CRS_DIR_W-1:0] hist_req_dirs,
+    input logic [                      2:0] node_buf_count,
+    input logic [                      2:0] proxy_buf_count,
+    input logic [                      8:0] node_live,
+    input logic [                      9:0] proxy_live
+);
+
+  localparam int NPORTS = `CRS_NPORTS;
+  localparam int OP_W = `CRS_OP_W;
+  localparam int DEC_AT = `CRS_LK_DEC_AT;
+  localparam int FAST_WAIT = 5;  // op in flight, then the two other ring or interlink headers
+  localparam int BUF_DEPTH = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [NPORTS-1:0] issue;
+  logic [NPORTS-1:0] eof;
+  assign issue = op_valid & op_ready;
+
+  for (genvar p = 0; p < NPORTS; p++) begin : g_kind
+    assign eof[p] = op_data[p*OP_W+`CRS_OP_KIND] == `CRS_OPK_EOF;
+  end
+
+  // ISSUE
+  a_one_issue :
+  assert property ($onehot0(issue));
+
+  a_every_other_cycle :
+  assert property (|issue |=> !(|issue));
+
+  a_ready_with_valid :
+  assert property ((op_ready & ~op_valid) == 0);
+
+  a_no_issue_before_init :
+  assert property (!init_done |-> op_ready == 0);
+
+  // PER-PORT OP ORDER
+  logic [NPORTS-1:0] in_frame_q;  // header issued, end of frame not yet
+  logic [NPORTS-1:0][2:0] wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame_q <= '0;
+      wait_q     <= '0;
+    end else begin
+      for (int p = 0; p < NPORTS; p++) begin
+        if (issue[p]) in_frame_q[p] <= !eof[p];
+        if (op_valid[p] && !op_ready[p] && init_done) wait_q[p] <= wait_q[p] + 1'b1;
+        else wait_q[p] <= '0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NPORTS; p++) begin : g_port
+    a_header_then_eof :
+    assert property (issue[p] |-> eof[p] == in_frame_q[p]);
+
+    a_op_held :
+    assert property (op_valid[p] && !op_ready[p] |=> op_valid[p] && $stable(op_data[p*OP_W+:OP_W]));
+
+    a_mask_not_ingress :
+    assert property (dec_valid[p] |-> !dec_mask[p]);
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_ring_wait
+    a_ring_header_wait :
+    assert property (op_valid[p] && !op_ready[p] && !eof[p] && init_done |-> int'(wait_q[p]) < FAST_WAIT);
+  end
+
+  // DECISION TIMING
+  logic [DEC_AT-1:0][NPORTS-1:0] header_pipe_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) header_pipe_q <= '0;
+    else header_pipe_q <= {header_pipe_q[DEC_AT-2:0], issue & ~eof};
+  end
+
+  a_decision_at :
+  assert property (dec_valid == header_pipe_q[DEC_AT-1]);
+
+  a_reason_when_empty :
+  assert property (|dec_valid |-> (dec_mask == 0) == (dec_reason != `CRS_RSN_NONE));
+
+  // HISTORY
+  // An end-of-frame op carries the directions its refusing outputs gave back.
+  logic [`CRS_LK_DIRS_AT-1:0] test_pipe_q;
+  logic [`CRS_LK_DIRS_AT-1:0] end_pipe_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      test_pipe_q <= '0;
+      end_pipe_q  <= '0;
+    end else begin
+      test_pipe_q <= {test_pipe_q[`CRS_LK_DIRS_AT-2:0], hist_req_valid && (|(issue & ~eof))};
+      end_pipe_q  <= {end_pipe_q[`CRS_LK_DIRS_AT-2:0], hist_req_valid && (|(issue & eof))};
+    end
+  end
+
+  a_dirs_only_for_history_op :
+  assert property (hist_req_dirs != 0 |->
+                   test_pipe_q[`CRS_LK_DIRS_AT-1] || end_pipe_q[`CRS_LK_DIRS_AT-1]);
+
+  // TABLES
+  a_node_buffer :
+  assert property (int'(node_buf_count) <= BUF_DEPTH);
+
+  a_proxy_buffer :
+  assert property (int'(proxy_buf_count) <= BUF_DEPTH);
+
+  a_node_live :
+  assert property (int'(node_live) <= `CRS_NODE_ENTRIES);
+
+  a_proxy_live :
+  assert property (int'(proxy_live) <= `CRS_PROXY_ENTRIES);
+
+endmodule
+
+bind crs_lookup crs_lookup_checker u_lookup_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .op_valid       (op_valid),
+    .op_ready       (op_ready),
+    .op_data        (op_data),
+    .dec_valid      (dec_valid),
+    .dec_mask       (dec_data[`CRS_DEC_MASK]),
+    .dec_reason     (dec_data[`CRS_DEC_REASON]),
+    .hist_req_valid (hist_req_valid),
+    .hist_req_dirs  (hist_req_dirs),
+    .node_buf_count (u_tables.u_node_table.buf_count_reg),
+    .proxy_buf_count(u_tables.u_proxy_table.buf_count_reg),
+    .node_live      (u_tables.node_live_reg),
+    .proxy_live     (u_tables.proxy_live_reg)
+);

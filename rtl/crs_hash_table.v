@@ -1,0 +1,408 @@
+// Four-way skewed hashed table of MAC-keyed entries with a stash, relocation and an aging sweep.
+`include "crs_defs.vh"
+
+module crs_hash_table #(
+    parameter ROWS      = 128,
+    parameter ROW_W     = 7,
+    parameter DATA_W    = 67,
+    parameter STASH     = 8,
+    parameter STASH_W   = 3,
+    parameter BUF_DEPTH = 4,
+    parameter BUF_CNT_W = 3
+) (
+    input  wire clk,
+    input  wire rst_n,
+    output wire init_done,
+
+    input  wire                        lk_valid,     // RAM read this cycle
+    input  wire [                47:0] lk_mac,
+    output wire                        res_hit,      // result of the previous cycle's lookup
+    output wire                        res_free,
+    output wire                        res_stash,    // result slot is a stash entry
+    output wire [                 1:0] res_way,
+    output wire [           ROW_W-1:0] res_row,
+    output wire [         STASH_W-1:0] res_index,
+    output wire [          DATA_W-1:0] res_data,
+    output wire                        res_reuse,    // chosen free slot still holds a stale entry
+    output wire [`CRS_WAYS*DATA_W-1:0] way_data,     // candidate data, for the age check
+    input  wire [       `CRS_WAYS-1:0] way_fresh,    // candidate not past its forget time
+    input  wire [       `CRS_WAYS-1:0] way_keep,     // candidate is never moved, swept or reused
+    output wire [    STASH*DATA_W-1:0] stash_data,
+    input  wire [           STASH-1:0] stash_fresh,
+    input  wire [           STASH-1:0] stash_keep,
+
+    input  wire               wr_valid,
+    input  wire               wr_stash,
+    input  wire [        1:0] wr_way,
+    input  wire [  ROW_W-1:0] wr_row,
+    input  wire [STASH_W-1:0] wr_index,
+    input  wire               wr_live,
+    input  wire [       47:0] wr_mac,
+    input  wire [ DATA_W-1:0] wr_data,
+    output wire               wr_room,   // two or more buffer entries free
+
+    input  wire relocate_slot,  // issue slot that no op takes
+    input  wire sweep_hold,     // an op is between its read result and its write
+    output wire live_drop       // one live entry left the table
+);
+
+  localparam WAYS = `CRS_WAYS;
+  localparam WAY_W = 2;
+  localparam ENTRY_W = 1 + 48 + DATA_W;
+  localparam E_LIVE = ENTRY_W - 1;
+  localparam integer ROW_LAST = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = ROW_LAST[ROW_W-1:0];
+  localparam integer SWEEP_ROOM = BUF_DEPTH - 3;
+  localparam [BUF_CNT_W-1:0] SWEEP_LIMIT = SWEEP_ROOM[BUF_CNT_W-1:0];
+
+  // INIT WALK
+  reg             init_busy_reg;
+  reg [ROW_W-1:0] init_row_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy_reg <= 1'b1;
+      init_row_reg  <= {ROW_W{1'b0}};
+    end else if (init_busy_reg) begin
+      init_row_reg <= init_row_reg + 1'b1;
+      if (init_row_reg == LAST_ROW) init_busy_reg <= 1'b0;
+    end
+  end
+
+  assign init_done = !init_busy_reg;
+
+  // STASH
+  reg  [STASH-1:0] stash_live_reg;
+  reg  [     47:0] stash_mac_reg                [0:STASH-1];
+  reg  [DATA_W-1:0] stash_data_reg               [0:STASH-1];
+
+  genvar s;
+  generate
+    for (s = 0; s < STASH; s = s + 1) begin : g_stash_data
+      assign stash_data[s*DATA_W+:DATA_W] = stash_data_reg[s];
+    end
+  endgenerate
+
+  // RELOCATION START
+  // A relocation runs like an op issued in the free slot: ways read one cycle
+  // later, decision and writes one cycle after that. It moves one stash entry,
+  // chosen round robin, that is live, fresh and not pinned.
+  wire [  STASH-1:0] movable = stash_live_reg & stash_fresh & ~stash_keep;
+  reg  [STASH_W-1:0] move_next_reg;
+  reg  [STASH_W-1:0] move_pick;
+  reg  [STASH_W-1:0] move_probe;
+  integer step;
+
+  always @(*) begin
+    move_pick = move_next_reg;
+    for (step = STASH - 1; step >= 0; step = step - 1) begin
+      move_probe = move_next_reg + step[STASH_W-1:0];
+      if (movable[move_probe]) move_pick = move_probe;
+    end
+  end
+
+  reg  [BUF_CNT_W-1:0] buf_count_reg;
+  wire                 move_start = relocate_slot && (|movable) && wr_room && !init_busy_reg;
+  reg                  move_read_reg;
+  reg  [  STASH_W-1:0] move_index_reg;
+  reg  [         47:0] move_mac_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      move_read_reg <= 1'b0;
+      move_next_reg <= {STASH_W{1'b0}};
+    end else begin
+      move_read_reg <= move_start;
+      if (move_start) move_next_reg <= move_pick + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (move_start) begin
+      move_index_reg <= move_pick;
+      move_mac_reg   <= stash_mac_reg[move_pick];
+    end
+  end
+
+  // READ SOURCE
+  // Lookups own the RAM read port, then relocation reads, then the write
+  // buffer drain, and the sweep reads only when the buffer is empty.
+  wire             drain = (buf_count_reg != 0) && !lk_valid && !move_read_reg && !init_busy_reg;
+  wire sweep_read = !init_busy_reg && !lk_valid && !move_read_reg && (buf_count_reg == 0);
+  wire             read = lk_valid || move_read_reg || sweep_read;
+  wire [     47:0] read_mac = move_read_reg ? move_mac_reg : lk_mac;
+  reg  [ROW_W-1:0] sweep_row_reg;
+  reg  [     47:0] rd_mac_reg;
+  reg              rd_move_reg;
+  reg              rd_sweep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_move_reg  <= 1'b0;
+      rd_sweep_reg <= 1'b0;
+    end else begin
+      rd_move_reg  <= move_read_reg;
+      rd_sweep_reg <= sweep_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read) rd_mac_reg <= read_mac;
+  end
+
+  // WRITE BUFFER
+  reg  [  WAY_W-1:0] buf_way_reg   [0:BUF_DEPTH-1];
+  reg  [  ROW_W-1:0] buf_row_reg   [0:BUF_DEPTH-1];
+  reg  [ENTRY_W-1:0] buf_entry_reg [0:BUF_DEPTH-1];
+  reg                post_valid;
+  reg  [  WAY_W-1:0] post_way;
+  reg  [  ROW_W-1:0] post_row;
+  reg  [ENTRY_W-1:0] post_entry;
+
+  wire [BUF_CNT_W-1:0] fill_index = drain ? buf_count_reg - 1'b1 : buf_count_reg;
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_count_reg <= {BUF_CNT_W{1'b0}};
+    end else begin
+      buf_count_reg <= buf_count_reg - {{(BUF_CNT_W - 1) {1'b0}}, drain}
+          + {{(BUF_CNT_W - 1) {1'b0}}, post_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain) begin
+      for (i = 0; i < BUF_DEPTH - 1; i = i + 1) begin
+        buf_way_reg[i]   <= buf_way_reg[i+1];
+        buf_row_reg[i]   <= buf_row_reg[i+1];
+        buf_entry_reg[i] <= buf_entry_reg[i+1];
+      end
+    end
+    for (i = 0; i < BUF_DEPTH; i = i + 1) begin
+      if (post_valid && (fill_index == i[BUF_CNT_W-1:0])) begin
+        buf_way_reg[i]   <= post_way;
+        buf_row_reg[i]   <= post_row;
+        buf_entry_reg[i] <= post_entry;
+      end
+    end
+  end
+
+  assign wr_room = buf_count_reg <= BUF_DEPTH - 2;
+
+  // WAYS
+  wire [  ROW_W-1:0] hash_row  [0:WAYS-1];
+  reg  [  ROW_W-1:0] rd_row_reg[0:WAYS-1];
+  wire [ENTRY_W-1:0] ram_rdata [0:WAYS-1];
+  reg  [ENTRY_W-1:0] merged    [0:WAYS-1];
+  wire [   WAYS-1:0] way_live;
+  wire [   WAYS-1:0] way_same;
+  wire [   WAYS-1:0] way_hit;
+  wire [   WAYS-1:0] way_free;
+  wire [   WAYS-1:0] way_stale;
+
+  genvar w;
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_way
+      wire drain_here = drain && (buf_way_reg[0] == w);
+      wire ram_ce = init_busy_reg || read || drain_here;
+      wire ram_we = init_busy_reg || drain_here;
+      wire [ROW_W-1:0] read_row = sweep_read ? sweep_row_reg : hash_row[w];
+      wire [ROW_W-1:0] ram_addr = init_busy_reg ? init_row_reg : read ? read_row : buf_row_reg[0];
+      wire [ENTRY_W-1:0] ram_wdata = init_busy_reg ? {ENTRY_W{1'b0}} : buf_entry_reg[0];
+
+      crs_hash_mac #(
+          .ROW_W(ROW_W),
+          .WAY  (w)
+      ) u_hash (
+          .mac(read_mac),
+          .row(hash_row[w])
+      );
+
+      crs_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(ENTRY_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_ce),
+          .we   (ram_we),
+          .addr (ram_addr),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata[w])
+      );
+
+      always @(posedge clk) begin
+        if (read) rd_row_reg[w] <= read_row;
+      end
+
+      // Newest buffered write to this slot wins over the RAM contents.
+      integer slot;
+
+      always @(*) begin
+        merged[w] = ram_rdata[w];
+        for (slot = 0; slot < BUF_DEPTH; slot = slot + 1) begin
+          if ((slot < buf_count_reg) && (buf_way_reg[slot] == w)
+              && (buf_row_reg[slot] == rd_row_reg[w]))
+            merged[w] = buf_entry_reg[slot];
+        end
+      end
+
+      // An entry past its forget time counts as absent before the sweep removes it.
+      assign way_live[w] = merged[w][E_LIVE];
+      assign way_same[w] = way_live[w] && (merged[w][DATA_W+:48] == rd_mac_reg);
+      assign way_hit[w] = way_same[w] && way_fresh[w];
+      assign way_stale[w] = way_live[w] && !way_fresh[w] && !way_keep[w];
+      assign way_free[w] = !way_live[w] || way_stale[w];
+      assign way_data[w*DATA_W+:DATA_W] = merged[w][DATA_W-1:0];
+    end
+  endgenerate
+
+  // STASH SEARCH
+  wire [STASH-1:0] stash_same;
+  wire [STASH-1:0] stash_hit;
+  wire [STASH-1:0] stash_stale;
+  wire [STASH-1:0] stash_free;
+
+  generate
+    for (s = 0; s < STASH; s = s + 1) begin : g_stash
+      assign stash_same[s]  = stash_live_reg[s] && (stash_mac_reg[s] == rd_mac_reg);
+      assign stash_hit[s]   = stash_same[s] && stash_fresh[s];
+      assign stash_stale[s] = stash_live_reg[s] && !stash_fresh[s] && !stash_keep[s];
+      assign stash_free[s]  = !stash_live_reg[s] || stash_stale[s];
+    end
+  endgenerate
+
+  // RESULT
+  // A stale copy of the same MAC is reused first, so a MAC never holds two
+  // slots. Ways come before the stash.
+  wire [   WAYS-1:0] way_pick = (|(way_free & way_same)) ? (way_free & way_same) : way_free;
+  wire [  STASH-1:0] stash_pick = (|(stash_free & stash_same)) ? (stash_free & stash_same) :
+      stash_free;
+  reg  [  WAY_W-1:0] hit_way;
+  reg  [  WAY_W-1:0] free_way;
+  reg  [STASH_W-1:0] hit_index;
+  reg  [STASH_W-1:0] free_index;
+  integer way_index;
+  integer stash_index;
+
+  always @(*) begin
+    hit_way  = {WAY_W{1'b0}};
+    free_way = {WAY_W{1'b0}};
+    for (way_index = WAYS - 1; way_index >= 0; way_index = way_index - 1) begin
+      if (way_hit[way_index]) hit_way = way_index[WAY_W-1:0];
+      if (way_pick[way_index]) free_way = way_index[WAY_W-1:0];
+    end
+    hit_index  = {STASH_W{1'b0}};
+    free_index = {STASH_W{1'b0}};
+    for (stash_index = STASH - 1; stash_index >= 0; stash_index = stash_index - 1) begin
+      if (stash_hit[stash_index]) hit_index = stash_index[STASH_W-1:0];
+      if (stash_pick[stash_index]) free_index = stash_index[STASH_W-1:0];
+    end
+  end
+
+  wire way_any_hit = |way_hit;
+  wire way_any_free = |way_free;
+
+  assign res_hit   = way_any_hit || (|stash_hit);
+  assign res_free  = way_any_free || (|stash_free);
+  assign res_stash = res_hit ? !way_any_hit : !way_any_free;
+  assign res_way   = way_any_hit ? hit_way : free_way;
+  assign res_row   = rd_row_reg[res_way];
+  assign res_index = res_hit ? hit_index : free_index;
+  assign res_data  = res_stash ? stash_data_reg[res_index] : merged[res_way][DATA_W-1:0];
+  assign res_reuse = res_stash ? stash_live_reg[res_index] : way_live[res_way];
+
+  // RELOCATION
+  // The entry goes to a free or stale candidate if there is one. Otherwise it
+  // trades places with the live entry of one candidate, taken in turn, which
+  // then waits in the stash. A pinned entry is never displaced.
+  reg  [WAY_W-1:0] swap_way_reg;
+  wire             move_alive = rd_move_reg && movable[move_index_reg]
+      && (stash_mac_reg[move_index_reg] == rd_mac_reg);
+  wire             move_swap = !way_any_free && !way_keep[swap_way_reg];
+  wire             move = move_alive && (way_any_free || move_swap);
+  wire [WAY_W-1:0] move_way = way_any_free ? free_way : swap_way_reg;
+  wire             move_drop = move && way_any_free && way_live[free_way];
+
+  always @(posedge clk) begin
+    if (!rst_n) swap_way_reg <= {WAY_W{1'b0}};
+    else if (rd_move_reg) swap_way_reg <= swap_way_reg + 1'b1;
+  end
+
+  // SWEEP
+  // The sweep posts its invalidation in the cycle after its read, and only
+  // while no op sits between its own read result and its write. Every op's
+  // write is then either already merged into the sweep's view or ordered after
+  // the invalidation, so the sweep never removes an entry that was refreshed.
+  reg  [  WAY_W-1:0] stale_way;
+  reg  [STASH_W-1:0] sweep_index_reg;
+  integer stale_index;
+
+  always @(*) begin
+    stale_way = {WAY_W{1'b0}};
+    for (stale_index = WAYS - 1; stale_index >= 0; stale_index = stale_index - 1) begin
+      if (way_stale[stale_index]) stale_way = stale_index[WAY_W-1:0];
+    end
+  end
+
+  wire sweep_open = !sweep_hold && (buf_count_reg <= SWEEP_LIMIT);
+  wire sweep_kill = rd_sweep_reg && (|way_stale) && sweep_open;
+  wire stash_sweep = !init_busy_reg && !sweep_hold && !rd_move_reg && !sweep_kill;
+  wire stash_kill = stash_sweep && stash_stale[sweep_index_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_row_reg   <= {ROW_W{1'b0}};
+      sweep_index_reg <= {STASH_W{1'b0}};
+    end else begin
+      if (rd_sweep_reg && !(|way_stale)) sweep_row_reg <= sweep_row_reg + 1'b1;
+      if (stash_sweep) sweep_index_reg <= sweep_index_reg + 1'b1;
+    end
+  end
+
+  assign live_drop = move_drop || sweep_kill || stash_kill;
+
+  // POSTED WAY WRITES
+  always @(*) begin
+    post_valid = 1'b0;
+    post_way   = wr_way;
+    post_row   = wr_row;
+    post_entry = {wr_live, wr_mac, wr_data};
+    if (wr_valid && !wr_stash) begin
+      post_valid = 1'b1;
+    end else if (move) begin
+      post_valid = 1'b1;
+      post_way   = move_way;
+      post_row   = rd_row_reg[move_way];
+      post_entry = {1'b1, stash_mac_reg[move_index_reg], stash_data_reg[move_index_reg]};
+    end else if (sweep_kill) begin
+      post_valid = 1'b1;
+      post_way   = stale_way;
+      post_row   = rd_row_reg[stale_way];
+      post_entry = {ENTRY_W{1'b0}};
+    end
+  end
+
+  // STASH WRITES
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_live_reg <= {STASH{1'b0}};
+    end else begin
+      if (wr_valid && wr_stash) stash_live_reg[wr_index] <= wr_live;
+      if (move) stash_live_reg[move_index_reg] <= !way_any_free;
+      if (stash_kill) stash_live_reg[sweep_index_reg] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_valid && wr_stash) begin
+      stash_mac_reg[wr_index]  <= wr_mac;
+      stash_data_reg[wr_index] <= wr_data;
+    end
+    if (move && !way_any_free) begin
+      stash_mac_reg[move_index_reg]  <= merged[swap_way_reg][DATA_W+:48];
+      stash_data_reg[move_index_reg] <= merged[swap_way_reg][DATA_W-1:0];
+    end
+  end
+
+endmodule

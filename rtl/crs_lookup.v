@@ -1,0 +1,569 @@
+// Lookup engine: op arbitration, table lookups and the fixed forwarding decision.
+`include "crs_defs.vh"
+
+module crs_lookup (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              tick,
+    input  wire [                      47:0] cfg_own_mac,
+    input  wire                              cfg_ring_on,
+    input  wire                              cfg_redbox_on,
+    input  wire [                       2:0] cfg_net_id,
+    input  wire [          `CRS_STAMP_W-1:0] cfg_node_forget,
+    input  wire [          `CRS_STAMP_W-1:0] cfg_proxy_forget,
+    input  wire [          `CRS_STAMP_W-1:0] cfg_hist_forget,
+    input  wire [          `CRS_STAMP_W-1:0] cfg_reboot,
+    input  wire [           `CRS_NPORTS-1:0] op_valid,
+    output wire [           `CRS_NPORTS-1:0] op_ready,
+    input  wire [ `CRS_NPORTS*`CRS_OP_W-1:0] op_data,
+    output wire [           `CRS_NPORTS-1:0] dec_valid,
+    output wire [            `CRS_DEC_W-1:0] dec_data,
+    output wire                              init_done,
+    output wire                              reboot_active,
+    output wire [`CRS_NPORTS*`CRS_LEV_W-1:0] ev_port,
+    output wire [            `CRS_GEV_W-1:0] ev_global
+);
+
+  localparam NPORTS = `CRS_NPORTS;
+  localparam OP_W = `CRS_OP_W;
+  localparam PORT_W = `CRS_PORT_W;
+  localparam STAMP_W = `CRS_STAMP_W;
+  localparam DIR_W = `CRS_DIR_W;
+  localparam RSN_W = `CRS_RSN_W;
+  localparam LEV_W = `CRS_LEV_W;
+  localparam SEQ_W = 16;
+  localparam L_DUP_FWD = `CRS_EV_DUP_FWD - 8;
+
+  // TIME BASE
+  reg [STAMP_W-1:0] now_reg;
+  reg [STAMP_W-1:0] reboot_ticks_reg;
+  reg               reboot_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg          <= {STAMP_W{1'b0}};
+      reboot_ticks_reg <= {STAMP_W{1'b0}};
+      reboot_done_reg  <= 1'b0;
+    end else begin
+      if (tick) now_reg <= now_reg + 1'b1;
+      if (!reboot_done_reg) begin
+        if (reboot_ticks_reg >= cfg_reboot) reboot_done_reg <= 1'b1;
+        else if (tick) reboot_ticks_reg <= reboot_ticks_reg + 1'b1;
+      end
+    end
+  end
+
+  assign reboot_active = !reboot_done_reg;
+
+  // INIT
+  wire tables_init_done;
+  wire hist_init_done;
+  reg  init_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) init_done_reg <= 1'b0;
+    else init_done_reg <= tables_init_done && hist_init_done;
+  end
+
+  assign init_done = init_done_reg;
+
+  // ARBITRATION
+  wire [NPORTS-1:0] op_eof;
+  wire [NPORTS-1:0] op_allow;
+  wire [NPORTS-1:0] grant;
+  wire              idle_slot;
+  wire              node_room;
+  wire              proxy_room;
+
+  genvar p;
+  generate
+    for (p = 0; p < NPORTS; p = p + 1) begin : g_op
+      assign op_eof[p] = op_data[p*OP_W+`CRS_OP_KIND] == `CRS_OPK_EOF;
+    end
+  endgenerate
+
+  // Ops that post table writes wait for room in the write buffer, counting the
+  // one op that can still be ahead of them without having posted.
+  assign op_allow[`CRS_PORT_A] = !op_eof[`CRS_PORT_A] || node_room;
+  assign op_allow[`CRS_PORT_B] = !op_eof[`CRS_PORT_B] || node_room;
+  assign op_allow[`CRS_PORT_INTER] = proxy_room;
+  assign op_allow[`CRS_PORT_HOST] = 1'b1;
+
+  crs_lookup_arb u_arb (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (init_done_reg),
+      .op_valid(op_valid),
+      .op_eof  (op_eof),
+      .op_allow(op_allow),
+      .grant    (grant),
+      .idle_slot(idle_slot)
+  );
+
+  assign op_ready = grant;
+
+  reg [OP_W-1:0] issue_op;
+  reg [PORT_W-1:0] issue_port;
+  integer k;
+
+  always @(*) begin
+    issue_op   = {OP_W{1'b0}};
+    issue_port = {PORT_W{1'b0}};
+    for (k = 0; k < NPORTS; k = k + 1) begin
+      if (grant[k]) begin
+        issue_op   = op_data[k*OP_W+:OP_W];
+        issue_port = k[PORT_W-1:0];
+      end
+    end
+  end
+
+  wire issue = |grant;
+  wire issue_header = issue_op[`CRS_OP_KIND] == `CRS_OPK_HEADER;
+  wire issue_ring = (issue_port == `CRS_PORT_A) || (issue_port == `CRS_PORT_B);
+  wire issue_good = issue_op[`CRS_OP_STATUS] == `CRS_ST_GOOD;
+
+  // HISTORY
+  // Idle slots go to the history as NONE requests, which it uses to relocate
+  // stash entries.
+  wire hist_req_valid = (issue && issue_ring && issue_op[`CRS_OP_HSR]) || idle_slot;
+  wire [`CRS_HOPK_W-1:0] hist_req_kind = idle_slot ? `CRS_HOPK_NONE :
+      issue_header ? `CRS_HOPK_TEST : issue_good ? `CRS_HOPK_COMMIT : `CRS_HOPK_CLEAR;
+  wire [DIR_W-1:0] hist_req_dirs;
+  wire hist_rsp_valid;
+  wire [DIR_W-1:0] hist_rsp_dup;
+  wire hist_rsp_behind;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hist_ev_behind;  // counted from rsp_behind with the decision
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire hist_ev_stash_ovf;
+  wire hist_ev_twin_loss;
+
+  crs_history #(
+      .ROWS (`CRS_HIST_ROWS),
+      .ROW_W(`CRS_HIST_ROW_W),
+      .STASH(`CRS_STASH)
+  ) u_history (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tick           (tick),
+      .cfg_hist_forget(cfg_hist_forget),
+      .init_done      (hist_init_done),
+      .req_valid      (hist_req_valid),
+      .req_kind       (hist_req_kind),
+      .req_port       (issue_port),
+      .req_mac        (issue_op[`CRS_OP_SA]),
+      .req_seq        (issue_op[`CRS_OP_SEQ]),
+      .req_dirs       (hist_req_dirs),
+      .rsp_valid      (hist_rsp_valid),
+      .rsp_dup        (hist_rsp_dup),
+      .rsp_behind     (hist_rsp_behind),
+      .ev_behind      (hist_ev_behind),
+      .ev_stash_ovf   (hist_ev_stash_ovf),
+      .ev_twin_loss   (hist_ev_twin_loss)
+  );
+
+  // STAGE 1: FIRST TABLE READ
+  reg              st1_valid_reg;
+  reg [PORT_W-1:0] st1_port_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [  OP_W-1:0] st1_op_reg;  // EtherType, TCI and flags wait for the classifier
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg              st1_ring_on_reg;
+  reg              st1_redbox_on_reg;
+  reg              st1_reboot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) st1_valid_reg <= 1'b0;
+    else st1_valid_reg <= issue;
+  end
+
+  // Mode and reboot are sampled at issue, so a change applies to later ops only.
+  always @(posedge clk) begin
+    if (issue) begin
+      st1_port_reg      <= issue_port;
+      st1_op_reg        <= issue_op;
+      st1_ring_on_reg   <= cfg_ring_on;
+      st1_redbox_on_reg <= cfg_redbox_on;
+      st1_reboot_reg    <= reboot_active;
+    end
+  end
+
+  // CLASSIFIER
+  // The classifier key is taken from the stage 1 op. Until rules exist every
+  // frame gets the default action: no mask change, normal class.
+  wire [NPORTS-1:0] cls_mask = {NPORTS{1'b1}};
+  wire              cls_express = 1'b0;
+
+  // STAGE 2: SECOND TABLE READ
+  reg               st2_valid_reg;
+  reg  [PORT_W-1:0] st2_port_reg;
+  reg               st2_header_reg;
+  reg  [      47:0] st2_da_reg;
+  reg  [      47:0] st2_sa_reg;
+  reg  [ SEQ_W-1:0] st2_seq_reg;
+  reg               st2_hsr_reg;
+  reg               st2_sup_reg;
+  reg               st2_mcast_reg;
+  reg               st2_good_reg;
+  reg               st2_ring_on_reg;
+  reg               st2_redbox_on_reg;
+  reg               st2_reboot_reg;
+  reg               st2_da_own_reg;
+  reg               st2_sa_own_reg;
+  reg               st2_net_match_reg;
+  reg  [ DIR_W-1:0] st2_refused_reg;  // directions given back by refusing outputs
+  wire [NPORTS-1:0] st1_refused = st1_op_reg[`CRS_OP_REFUSED];
+
+  always @(posedge clk) begin
+    if (!rst_n) st2_valid_reg <= 1'b0;
+    else st2_valid_reg <= st1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (st1_valid_reg) begin
+      st2_port_reg                    <= st1_port_reg;
+      st2_header_reg                  <= st1_op_reg[`CRS_OP_KIND] == `CRS_OPK_HEADER;
+      st2_da_reg                      <= st1_op_reg[`CRS_OP_DA];
+      st2_sa_reg                      <= st1_op_reg[`CRS_OP_SA];
+      st2_seq_reg                     <= st1_op_reg[`CRS_OP_SEQ];
+      st2_hsr_reg                     <= st1_op_reg[`CRS_OP_HSR];
+      st2_sup_reg                     <= st1_op_reg[`CRS_OP_SUP];
+      st2_mcast_reg                   <= st1_op_reg[`CRS_OP_MCAST];
+      st2_good_reg                    <= st1_op_reg[`CRS_OP_STATUS] == `CRS_ST_GOOD;
+      st2_ring_on_reg                 <= st1_ring_on_reg;
+      st2_redbox_on_reg               <= st1_redbox_on_reg;
+      st2_reboot_reg                  <= st1_reboot_reg;
+      st2_da_own_reg                  <= st1_op_reg[`CRS_OP_DA] == cfg_own_mac;
+      st2_sa_own_reg                  <= st1_op_reg[`CRS_OP_SA] == cfg_own_mac;
+      st2_net_match_reg               <= st1_op_reg[`CRS_OP_NETID] == cfg_net_id;
+      st2_refused_reg[`CRS_DIR_FWD]   <= st1_refused[{1'b0, ~st1_port_reg[0]}];
+      st2_refused_reg[`CRS_DIR_INTER] <= st1_refused[`CRS_PORT_INTER];
+      st2_refused_reg[`CRS_DIR_HOST]  <= st1_refused[`CRS_PORT_HOST];
+    end
+  end
+
+  // STAGE 3: LEARNING
+  reg              st3_valid_reg;
+  reg [PORT_W-1:0] st3_port_reg;
+  reg              st3_header_reg;
+  reg [      47:0] st3_sa_reg;
+  reg [ SEQ_W-1:0] st3_seq_reg;
+  reg              st3_hsr_reg;
+  reg              st3_sup_reg;
+  reg              st3_mcast_reg;
+  reg              st3_good_reg;
+  reg              st3_ring_on_reg;
+  reg              st3_redbox_on_reg;
+  reg              st3_reboot_reg;
+  reg              st3_da_own_reg;
+  reg              st3_sa_own_reg;
+  reg              st3_net_match_reg;
+  reg [ DIR_W-1:0] st3_refused_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) st3_valid_reg <= 1'b0;
+    else st3_valid_reg <= st2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (st2_valid_reg) begin
+      st3_port_reg      <= st2_port_reg;
+      st3_header_reg    <= st2_header_reg;
+      st3_sa_reg        <= st2_sa_reg;
+      st3_seq_reg       <= st2_seq_reg;
+      st3_hsr_reg       <= st2_hsr_reg;
+      st3_sup_reg       <= st2_sup_reg;
+      st3_mcast_reg     <= st2_mcast_reg;
+      st3_good_reg      <= st2_good_reg;
+      st3_ring_on_reg   <= st2_ring_on_reg;
+      st3_redbox_on_reg <= st2_redbox_on_reg;
+      st3_reboot_reg    <= st2_reboot_reg;
+      st3_da_own_reg    <= st2_da_own_reg;
+      st3_sa_own_reg    <= st2_sa_own_reg;
+      st3_net_match_reg <= st2_net_match_reg;
+      st3_refused_reg   <= st2_refused_reg;
+    end
+  end
+
+  // TABLES
+  reg  [SEQ_W-1:0] own_seq_reg;
+  reg  [      1:0] ring_learn_reg;  // per ring port, last header may learn its SA
+  wire             res_da_node;
+  wire             res_sa_node;
+  wire             res_da_proxy;
+  wire             res_sa_proxy;
+  wire             res_sa_provisional;
+  wire             res_learned;
+  wire [SEQ_W-1:0] res_proxy_seq;
+  wire             node_refused;
+  wire             proxy_refused;
+
+  crs_lookup_tables u_tables (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .now               (now_reg),
+      .own_seq           (own_seq_reg),
+      .cfg_node_forget   (cfg_node_forget),
+      .cfg_proxy_forget  (cfg_proxy_forget),
+      .init_done         (tables_init_done),
+      .node_room         (node_room),
+      .proxy_room        (proxy_room),
+      .lk1_valid         (st1_valid_reg),
+      .lk1_header        (st1_op_reg[`CRS_OP_KIND] == `CRS_OPK_HEADER),
+      .lk1_port          (st1_port_reg),
+      .lk1_hsr           (st1_op_reg[`CRS_OP_HSR]),
+      .lk1_good          (st1_op_reg[`CRS_OP_STATUS] == `CRS_ST_GOOD),
+      .lk1_da            (st1_op_reg[`CRS_OP_DA]),
+      .lk1_sa            (st1_op_reg[`CRS_OP_SA]),
+      .lk2_valid         (st2_valid_reg),
+      .lk2_header        (st2_header_reg),
+      .lk2_port          (st2_port_reg),
+      .lk2_da            (st2_da_reg),
+      .lk2_sa            (st2_sa_reg),
+      .upd_valid         (st3_valid_reg),
+      .upd_header        (st3_header_reg),
+      .upd_port          (st3_port_reg),
+      .upd_hsr           (st3_hsr_reg),
+      .upd_good          (st3_good_reg),
+      .upd_sa            (st3_sa_reg),
+      .upd_ring_on       (st3_ring_on_reg),
+      .upd_redbox_on     (st3_redbox_on_reg),
+      .upd_reboot        (st3_reboot_reg),
+      .upd_da_own        (st3_da_own_reg),
+      .ring_learn        (ring_learn_reg),
+      .relocate_slot     (idle_slot),
+      .res_da_node       (res_da_node),
+      .res_sa_node       (res_sa_node),
+      .res_da_proxy      (res_da_proxy),
+      .res_sa_proxy      (res_sa_proxy),
+      .res_sa_provisional(res_sa_provisional),
+      .res_learned       (res_learned),
+      .res_proxy_seq     (res_proxy_seq),
+      .node_refused      (node_refused),
+      .proxy_refused     (proxy_refused)
+  );
+
+  // STAGE 4: FORWARDING RULES
+  reg              st4_valid_reg;
+  reg [PORT_W-1:0] st4_port_reg;
+  reg              st4_header_reg;
+  reg              st4_hsr_reg;
+  reg              st4_sup_reg;
+  reg              st4_mcast_reg;
+  reg [ SEQ_W-1:0] st4_seq_reg;
+  reg              st4_ring_on_reg;
+  reg              st4_redbox_on_reg;
+  reg              st4_reboot_reg;
+  reg              st4_da_own_reg;
+  reg              st4_sa_own_reg;
+  reg              st4_net_match_reg;
+  reg [ DIR_W-1:0] st4_refused_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) st4_valid_reg <= 1'b0;
+    else st4_valid_reg <= st3_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (st3_valid_reg) begin
+      st4_port_reg      <= st3_port_reg;
+      st4_header_reg    <= st3_header_reg;
+      st4_hsr_reg       <= st3_hsr_reg;
+      st4_sup_reg       <= st3_sup_reg;
+      st4_mcast_reg     <= st3_mcast_reg;
+      st4_seq_reg       <= st3_seq_reg;
+      st4_ring_on_reg   <= st3_ring_on_reg;
+      st4_redbox_on_reg <= st3_redbox_on_reg;
+      st4_reboot_reg    <= st3_reboot_reg;
+      st4_da_own_reg    <= st3_da_own_reg;
+      st4_sa_own_reg    <= st3_sa_own_reg;
+      st4_net_match_reg <= st3_net_match_reg;
+      st4_refused_reg   <= st3_refused_reg;
+    end
+  end
+
+  wire [ DIR_W-1:0] rule_dirs;
+  wire [NPORTS-1:0] rule_mask;
+  wire [ RSN_W-1:0] rule_reason;
+  wire [ LEV_W-1:0] rule_ev;
+  wire              rule_no_target;
+
+  crs_lookup_rules u_rules (
+      .port          (st4_port_reg),
+      .hsr           (st4_hsr_reg),
+      .sup           (st4_sup_reg),
+      .mcast         (st4_mcast_reg),
+      .net_match     (st4_net_match_reg),
+      .da_own        (st4_da_own_reg),
+      .sa_own        (st4_sa_own_reg),
+      .da_proxy      (res_da_proxy),
+      .sa_proxy      (res_sa_proxy),
+      .sa_provisional(res_sa_provisional),
+      .da_node       (res_da_node),
+      .sa_node       (res_sa_node),
+      .learned       (res_learned),
+      .ring_on       (st4_ring_on_reg),
+      .redbox_on     (st4_redbox_on_reg),
+      .reboot        (st4_reboot_reg),
+      .dirs          (rule_dirs),
+      .mask          (rule_mask),
+      .reason        (rule_reason),
+      .ev            (rule_ev),
+      .no_target     (rule_no_target)
+  );
+
+  wire st4_decide = st4_valid_reg && st4_header_reg;
+  wire st4_ring = (st4_port_reg == `CRS_PORT_A) || (st4_port_reg == `CRS_PORT_B);
+  wire st4_test = st4_decide && st4_ring && st4_hsr_reg;
+  wire st4_host = st4_port_reg == `CRS_PORT_HOST;
+  wire [SEQ_W-1:0] st4_seq = st4_host ? own_seq_reg :
+      (st4_port_reg == `CRS_PORT_INTER) ? res_proxy_seq : st4_seq_reg;
+
+  // An end-of-frame op hands the history the directions its refusing outputs gave back.
+  assign hist_req_dirs = st4_test ? rule_dirs :
+      (st4_valid_reg && !st4_header_reg && st4_ring && st4_hsr_reg) ? st4_refused_reg : {DIR_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      own_seq_reg    <= {SEQ_W{1'b0}};
+      ring_learn_reg <= 2'b00;
+    end else begin
+      if (st4_decide && st4_host && rule_mask[`CRS_PORT_A]) own_seq_reg <= own_seq_reg + 1'b1;
+      if (st4_decide && st4_ring)
+        ring_learn_reg[st4_port_reg[0]] <= st4_hsr_reg && (rule_reason != `CRS_RSN_OWN)
+            && (rule_reason != `CRS_RSN_MODE);
+    end
+  end
+
+  // STAGE 5: HISTORY RESULT
+  reg              st5_valid_reg;
+  reg [PORT_W-1:0] st5_port_reg;
+  reg              st5_test_reg;
+  reg [ DIR_W-1:0] st5_dirs_reg;
+  reg [NPORTS-1:0] st5_mask_reg;
+  reg [ RSN_W-1:0] st5_reason_reg;
+  reg [ LEV_W-1:0] st5_ev_reg;
+  reg              st5_no_target_reg;
+  reg [ SEQ_W-1:0] st5_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) st5_valid_reg <= 1'b0;
+    else st5_valid_reg <= st4_decide;
+  end
+
+  always @(posedge clk) begin
+    if (st4_decide) begin
+      st5_port_reg      <= st4_port_reg;
+      st5_test_reg      <= st4_test;
+      st5_dirs_reg      <= rule_dirs;
+      st5_mask_reg      <= (st4_ring ? {NPORTS{1'b1}} : rule_mask) & cls_mask;
+      st5_reason_reg    <= rule_reason;
+      st5_ev_reg        <= rule_ev;
+      st5_no_target_reg <= rule_no_target;
+      st5_seq_reg       <= st4_seq;
+    end
+  end
+
+  // STAGE 6: DUPLICATE DISCARD
+  reg              st6_valid_reg;
+  reg [PORT_W-1:0] st6_port_reg;
+  reg              st6_test_reg;
+  reg [ DIR_W-1:0] st6_dirs_reg;
+  reg [NPORTS-1:0] st6_mask_reg;
+  reg [ RSN_W-1:0] st6_reason_reg;
+  reg [ LEV_W-1:0] st6_ev_reg;
+  reg              st6_no_target_reg;
+  reg [ SEQ_W-1:0] st6_seq_reg;
+  reg [ DIR_W-1:0] st6_dup_reg;
+  reg              st6_behind_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) st6_valid_reg <= 1'b0;
+    else st6_valid_reg <= st5_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    if (st5_valid_reg) begin
+      st6_port_reg      <= st5_port_reg;
+      st6_test_reg      <= st5_test_reg;
+      st6_dirs_reg      <= st5_dirs_reg;
+      st6_mask_reg      <= st5_mask_reg;
+      st6_reason_reg    <= st5_reason_reg;
+      st6_ev_reg        <= st5_ev_reg;
+      st6_no_target_reg <= st5_no_target_reg;
+      st6_seq_reg       <= st5_seq_reg;
+      st6_dup_reg       <= (st5_test_reg && hist_rsp_valid) ? hist_rsp_dup : {DIR_W{1'b0}};
+      st6_behind_reg    <= st5_test_reg && hist_rsp_valid && hist_rsp_behind;
+    end
+  end
+
+  wire st6_ring = (st6_port_reg == `CRS_PORT_A) || (st6_port_reg == `CRS_PORT_B);
+  wire st6_taken = st6_test_reg && (st6_dirs_reg != 0);
+  wire st6_behind = st6_taken && st6_behind_reg;
+  wire [DIR_W-1:0] st6_found = (st6_taken && !st6_behind_reg) ? (st6_dirs_reg & st6_dup_reg) :
+      {DIR_W{1'b0}};
+  wire [DIR_W-1:0] st6_left = st6_behind ? {DIR_W{1'b0}} : (st6_dirs_reg & ~st6_found);
+  wire st6_dup = st6_taken && !st6_behind && (st6_left == 0);
+
+  reg [NPORTS-1:0] final_mask;
+  reg [RSN_W-1:0] final_reason;
+  reg [LEV_W-1:0] final_ev;
+
+  always @(*) begin
+    final_mask   = st6_mask_reg;
+    final_reason = st6_reason_reg;
+    final_ev     = st6_ev_reg;
+    if (st6_ring) begin
+      final_mask                     = {NPORTS{1'b0}};
+      final_mask[`CRS_PORT_HOST]     = st6_left[`CRS_DIR_HOST];
+      final_mask[`CRS_PORT_INTER]    = st6_left[`CRS_DIR_INTER];
+      final_mask[st6_port_reg^2'b01] = st6_left[`CRS_DIR_FWD];
+      final_mask                     = final_mask & st6_mask_reg;
+      final_ev[L_DUP_FWD+:DIR_W]     = st6_found;
+      if (st6_behind) final_reason = `CRS_RSN_BEHIND;
+      else if (st6_dup) final_reason = `CRS_RSN_DUP;
+    end
+  end
+
+  // DECISION AND EVENTS
+  reg [      NPORTS-1:0] dec_valid_reg;
+  reg [  `CRS_DEC_W-1:0] dec_data_reg;
+  reg [NPORTS*LEV_W-1:0] ev_port_reg;
+  reg [  `CRS_GEV_W-1:0] ev_global_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_valid_reg <= {NPORTS{1'b0}};
+      ev_port_reg   <= {NPORTS * LEV_W{1'b0}};
+      ev_global_reg <= {`CRS_GEV_W{1'b0}};
+    end else begin
+      dec_valid_reg <= {NPORTS{1'b0}};
+      ev_port_reg   <= {NPORTS * LEV_W{1'b0}};
+      if (st6_valid_reg) begin
+        dec_valid_reg[st6_port_reg] <= 1'b1;
+        ev_port_reg[st6_port_reg*LEV_W+:LEV_W] <= final_ev;
+      end
+      ev_global_reg[`CRS_EV_BEHIND]        <= st6_valid_reg && st6_behind;
+      ev_global_reg[`CRS_EV_TWIN_LOSS]     <= hist_ev_twin_loss;
+      ev_global_reg[`CRS_EV_STASH_OVF]     <= hist_ev_stash_ovf;
+      ev_global_reg[`CRS_EV_NODE_REFUSED]  <= node_refused;
+      ev_global_reg[`CRS_EV_PROXY_REFUSED] <= proxy_refused;
+      ev_global_reg[`CRS_EV_NO_TARGET]     <= st6_valid_reg && st6_no_target_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st6_valid_reg) begin
+      dec_data_reg[`CRS_DEC_MASK]    <= final_mask;
+      dec_data_reg[`CRS_DEC_EXPRESS] <= cls_express;
+      dec_data_reg[`CRS_DEC_SEQ]     <= st6_seq_reg;
+      dec_data_reg[`CRS_DEC_REASON]  <= (final_mask != 0) ? `CRS_RSN_NONE : final_reason;
+    end
+  end
+
+  assign dec_valid = dec_valid_reg;
+  assign dec_data  = dec_data_reg;
+  assign ev_port   = ev_port_reg;
+  assign ev_global = ev_global_reg;
+
+endmodule

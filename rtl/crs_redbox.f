@@ -1,0 +1,20 @@
++incdir+rtl
+rtl/crs_ram_sp.v
+rtl/crs_fifo.v
+rtl/crs_hash_mac.v
+rtl/crs_hash_table.v
+rtl/crs_ingress.v
+rtl/crs_history_stash.v
+rtl/crs_history.v
+rtl/crs_lookup_arb.v
+rtl/crs_lookup_rules.v
+rtl/crs_lookup_tables.v
+rtl/crs_lookup.v
+rtl/crs_xbar.v
+rtl/crs_egress_queue_pages.v
+rtl/crs_egress_queue_writer.v
+rtl/crs_egress_queue_reader.v
+rtl/crs_egress_queue.v
+rtl/crs_egress_editor.v
+rtl/crs_csr.v
+rtl/crs_redbox.v
