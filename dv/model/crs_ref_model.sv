@@ -1,0 +1,713 @@
+// Transaction-level reference model of the RedBox forwarding rules.
+module crs_ref_model;
+
+  typedef byte unsigned bytes_t[$];
+
+  // PORTS AND DIRECTIONS
+  localparam int PORT_A = 0;
+  localparam int PORT_B = 1;
+  localparam int PORT_INTER = 2;
+  localparam int PORT_HOST = 3;
+  localparam int DIR_FWD = 0;
+  localparam int DIR_INTER = 1;
+  localparam int DIR_HOST = 2;
+
+  // END STATUS
+  localparam int ST_GOOD = 0;
+  localparam int ST_BAD_FCS = 1;
+  localparam int ST_SIZE_ERR = 2;
+  localparam int ST_TRUNC = 3;
+
+  // COUNTER INDICES
+  localparam int EV_N = 112;
+  localparam int RX_FRAMES = 0;
+  localparam int RX_BAD_FCS = 1;
+  localparam int RX_SIZE_ERR = 2;
+  localparam int RX_RUNT = 3;
+  localparam int RX_TRUNC = 4;
+  localparam int RX_BAD_PATH = 5;
+  localparam int RX_UNTAGGED = 6;
+  localparam int RX_OWN = 8;
+  localparam int DUP_FWD = 9;
+  localparam int DUP_INTER = 10;
+  localparam int DUP_HOST = 11;
+  localparam int MODE_DROP = 12;
+  localparam int SA_DROP = 13;
+  localparam int LOCAL_DROP = 14;
+  localparam int REBOOT_DROP = 15;
+  localparam int TX_FRAMES = 0;
+  localparam int TX_ERR = 1;
+  localparam int DROP_EXPRESS = 2;
+  localparam int DROP_NORMAL = 3;
+  localparam int DROP_HELD_ERR = 4;
+  localparam int PRED_MISMATCH = 5;
+  localparam int BEHIND = 96;
+  localparam int TWIN_LOSS = 97;
+  localparam int NODE_REFUSED = 99;
+  localparam int PROXY_REFUSED = 100;
+  localparam int NO_TARGET = 101;
+
+  localparam int MAX_FRAME = 1536;
+  localparam int MIN_FRAME = 60;
+  localparam int PROXY_ENTRIES = 512;
+  localparam int NODE_ENTRIES = 256;
+
+  // Header tests of twins closer than this may issue in either order
+  localparam longint TWIN_RACE_CYCLES = 16;
+
+  // EXPECTED OUTPUT FRAMES
+  typedef struct {
+    int     out_port;
+    int     src_port;
+    bytes_t data;
+    bit     error;
+    bit     optional;   // may be missing (reset, or a queue drop where allowed)
+    int     group;      // nonzero: exactly one item of the group is sent
+    longint in_first;   // input byte 0 cycle
+    string  path;
+    string  kind;
+    bit     held;
+    bit     latency;    // latency is checked against the target
+    bit     matched;
+    longint out_first;
+    int     epoch;      // reset count when predicted
+  } item_t;
+
+  item_t        items               [$];
+
+  // CONFIGURATION
+  bit    [47:0] own_mac;
+  bit           ring_on;
+  bit           redbox_on;
+  bit    [ 2:0] net_id;
+  bit           reboot_active;
+  bit           queue_drops_allowed;
+  bit           latency_marking;
+
+  // TABLES
+  typedef struct {
+    bit [15:0] base;
+    bit [63:0] map[3];
+  } history_t;
+
+  history_t        history          [bit [47:0]];
+  bit              node_known       [bit [47:0]];
+  bit       [15:0] proxy_seq        [bit [47:0]];
+  bit              proxy_provisional[bit [47:0]];
+  bit       [15:0] node_seq;
+
+  typedef struct {
+    bit        valid;
+    bit [47:0] source;
+    bit [15:0] seq;
+    bit [2:0]  dirs;
+    bit        ahead;
+    bit        twin;
+    longint    header_cycle;
+  } pending_t;
+
+  pending_t pending[2];
+
+  // IN-FLIGHT FRAME PER INPUT
+  typedef struct {
+    bit        active;
+    bit        discard;
+    bit [3:0]  mask;
+    bit        has_tag;
+    bit        vlan;
+    bit [47:0] da;
+    bit [47:0] sa;
+    bit [15:0] seq;
+    bit [15:0] etype;
+    bit        new_proxy;
+    bit        learn_node;
+    int        predicted;     // predicted stream length, 0 when unknown
+    bit [3:0]  refused;
+    int        race_group;
+    bit        race_fwd;      // lost the forward direction to a twin that may have come second
+    longint    first_cycle;
+    longint    header_cycle;
+  } flight_t;
+
+  flight_t flight[4];
+  bit discard_next[4];
+  bit [3:0] refuse_next[4];  // outputs that refuse the next frame of an input
+
+  int unsigned count[EV_N];
+  int held_error_free[4];  // held error frames that a full queue may have refused instead
+  bit dup_race;  // a twin race left the per-port duplicate counters free
+  int next_group;
+  int resets;
+
+  // RESET
+  function automatic void reset_state();
+    history.delete();
+    node_known.delete();
+    proxy_seq.delete();
+    proxy_provisional.delete();
+    node_seq = 0;
+    for (int p = 0; p < 2; p++) pending[p] = '{default: 0};
+    for (int p = 0; p < 4; p++) begin
+      flight[p] = '{default: 0};
+      discard_next[p] = 1;
+      refuse_next[p] = 0;
+    end
+    foreach (count[i]) count[i] = 0;
+    foreach (held_error_free[i]) held_error_free[i] = 0;
+    own_mac = 0;
+    ring_on = 1;
+    redbox_on = 1;
+    net_id = 0;
+    reboot_active = 1;
+    dup_race = 0;
+    resets++;
+    foreach (items[i]) if (!items[i].matched) items[i].optional = 1;
+  endfunction
+
+  initial begin
+    next_group = 1;
+    resets = 0;
+    queue_drops_allowed = 0;
+    latency_marking = 0;
+    reset_state();
+    resets = 0;
+  end
+
+  // FIELD HELPERS
+  function automatic bit [47:0] mac_at(bytes_t data, int offset);
+    /*verilator no_inline_task*/
+    return {
+      data[offset], data[offset+1], data[offset+2], data[offset+3], data[offset+4], data[offset+5]
+    };
+  endfunction
+
+  function automatic bit [15:0] word_at(bytes_t data, int offset);
+    /*verilator no_inline_task*/
+    return {data[offset], data[offset+1]};
+  endfunction
+
+  function automatic bit is_ring(int port);
+    /*verilator no_inline_task*/
+    return port == PORT_A || port == PORT_B;
+  endfunction
+
+  function automatic bit is_proxy(bit [47:0] mac);
+    return proxy_seq.exists(mac);
+  endfunction
+
+  function automatic string type_name(bit [15:0] etype);
+    /*verilator no_inline_task*/
+    case (etype)
+      16'h0800: return "IPv4";
+      16'h86DD: return "IPv6";
+      16'h0806: return "ARP";
+      16'h88B8: return "GOOSE";
+      16'h88BA: return "SV";
+      16'h88F7: return "PTP";
+      16'h88FB: return "SUP";
+      default:  return etype < 16'h0600 ? "802.3" : $sformatf("0x%04h", etype);
+    endcase
+  endfunction
+
+  function automatic string port_name(int port);
+    /*verilator no_inline_task*/
+    case (port)
+      PORT_A: return "ring";
+      PORT_B: return "ring";
+      PORT_INTER: return "inter";
+      default: return "host";
+    endcase
+  endfunction
+
+  // Interlink length prediction from the parse window, 0 when unknown
+  function automatic int predict_length(bytes_t head, bit vlan, bit [15:0] etype);
+    /*verilator no_inline_task*/
+    int h;
+    int length;
+    h = vlan ? 18 : 14;
+    case (etype)
+      16'h0800: length = h + int'(word_at(head, h + 2));
+      16'h86DD: length = h + 40 + int'(word_at(head, h + 4));
+      16'h0806: length = h + 28;
+      16'h88B8, 16'h88BA, 16'h88F7: length = h + int'(word_at(head, h + 2));
+      default: begin
+        if (etype < 16'h0600) length = h + int'(etype);
+        else return 0;
+      end
+    endcase
+    if (length < MIN_FRAME) length = MIN_FRAME;
+    if (length > MAX_FRAME) return 0;
+    return length;
+  endfunction
+
+  // HISTORY
+  function automatic bit [15:0] distance(bit [15:0] seq, bit [15:0] base);
+    /*verilator no_inline_task*/
+    return seq - base;
+  endfunction
+
+  // Slide or create so that seq becomes bit 63, then set dirs
+  function automatic void history_place(bit [47:0] source, bit [15:0] seq, bit [2:0] dirs);
+    history_t entry;
+    bit [15:0] d;
+    bit [15:0] shift;
+    if (!history.exists(source)) begin
+      entry.base = seq - 16'd63;
+      for (int k = 0; k < 3; k++) entry.map[k] = 0;
+    end else begin
+      entry = history[source];
+      d = distance(seq, entry.base);
+      if (d >= 16'd32768) begin
+        history[source] = entry;
+        return;
+      end
+      if (d >= 16'd64) begin
+        shift = d - 16'd63;
+        for (int k = 0; k < 3; k++) entry.map[k] = shift >= 16'd64 ? 64'd0 : entry.map[k] >> shift;
+        entry.base = entry.base + shift;
+      end
+    end
+    d = distance(seq, entry.base);
+    for (int k = 0; k < 3; k++) if (dirs[k]) entry.map[k][d[5:0]] = 1'b1;
+    history[source] = entry;
+  endfunction
+
+  function automatic void history_clear(bit [47:0] source, bit [15:0] seq, bit [2:0] dirs);
+    bit [15:0] d;
+    if (!history.exists(source)) return;
+    d = distance(seq, history[source].base);
+    if (d >= 16'd64) return;
+    for (int k = 0; k < 3; k++) if (dirs[k]) history[source].map[k][d[5:0]] = 1'b0;
+  endfunction
+
+  // Duplicate test; returns the directions found duplicate, or 3'b111 with behind set
+  function automatic bit [2:0] history_test(int port, bit [47:0] source, bit [15:0] seq,
+                                            bit [2:0] wanted, longint cycle, output bit behind,
+                                            output bit ahead, output bit raced);
+    bit [2:0] dup;
+    bit [15:0] d;
+    int other;
+    dup = 0;
+    behind = 0;
+    ahead = 1;
+    raced = 0;
+    if (history.exists(source)) begin
+      d = distance(seq, history[source].base);
+      if (d >= 16'd32768) begin
+        behind = 1;
+        return 3'b111;
+      end
+      if (d < 16'd64) begin
+        ahead = 0;
+        for (int k = 0; k < 3; k++) dup[k] = history[source].map[k][d[5:0]];
+      end
+    end
+    other = 1 - port;
+    if (pending[other].valid && pending[other].source == source && pending[other].seq == seq) begin
+      if ((pending[other].dirs & wanted) != 0) pending[other].twin = 1;
+      dup = dup | pending[other].dirs;
+      if (cycle - pending[other].header_cycle < TWIN_RACE_CYCLES) raced = 1;
+    end
+    return dup & wanted;
+  endfunction
+
+  // RECEIVE EVENTS
+  function automatic void frame_start(int port, longint cycle);
+    flight[port] = '{default: 0};
+    flight[port].first_cycle = cycle;
+  endfunction
+
+  function automatic void runt(int port);
+    if (discard_next[port]) begin
+      discard_next[port] = 0;
+      count[16*port+RX_TRUNC]++;
+      return;
+    end
+    count[16*port+RX_RUNT]++;
+  endfunction
+
+  function automatic void count_drop(int port, int reason);
+    if (reason >= 96) count[reason]++;
+    else count[16*port+reason]++;
+  endfunction
+
+  // Header decision on bytes 0 to 23
+  function automatic void header(int port, bytes_t head, longint cycle);
+    bit [47:0] da;
+    bit [47:0] sa;
+    bit [15:0] etype;
+    bit [15:0] path_word;
+    bit        vlan;
+    bit        has_tag;
+    bit        mcast;
+    bit        sup;
+    int        offset;
+    bit [ 3:0] mask;
+    bit [ 2:0] wanted;
+    bit [ 2:0] dup;
+    bit        behind;
+    bit        ahead;
+    bit        raced;
+    int        reason;
+
+    if (discard_next[port]) begin
+      flight[port].discard = 1;
+      return;
+    end
+
+    da = mac_at(head, 0);
+    sa = mac_at(head, 6);
+    mcast = da[40];
+    offset = 12;
+    vlan = 0;
+    has_tag = 0;
+    etype = word_at(head, offset);
+    if (etype == 16'h8100) begin
+      vlan   = 1;
+      offset = 16;
+      etype  = word_at(head, offset);
+    end
+    if (etype == 16'h892F && is_ring(port)) begin
+      has_tag = 1;
+      path_word = word_at(head, offset + 2);
+      flight[port].seq = word_at(head, offset + 4);
+      offset = offset + 6;
+      etype = word_at(head, offset);
+    end
+    sup = has_tag && etype == 16'h88FB;
+
+    flight[port].active = 1;
+    flight[port].header_cycle = cycle;
+    flight[port].refused = refuse_next[port];
+    refuse_next[port] = 0;
+    flight[port].has_tag = has_tag;
+    flight[port].vlan = vlan;
+    flight[port].da = da;
+    flight[port].sa = sa;
+    flight[port].etype = etype;
+    count[16*port+RX_FRAMES]++;
+    mask   = 0;
+    reason = -1;
+
+    if (is_ring(port)) begin
+      if (!has_tag) count[16*port+RX_UNTAGGED]++;
+      if (has_tag && path_word[15:13] != net_id) count[16*port+RX_BAD_PATH]++;
+      if (!ring_on) reason = MODE_DROP;
+      else if (sa == own_mac || (is_proxy(sa) && !(proxy_provisional[sa] && node_known.exists(sa))))
+        reason = RX_OWN;
+      else begin
+        // Fixed rules as directions
+        wanted = 0;
+        if (has_tag && da != own_mac && !is_proxy(da)) wanted[DIR_FWD] = 1;
+        if (da == own_mac || mcast) wanted[DIR_HOST] = 1;
+        if (!sup && (is_proxy(da) || mcast || (da != own_mac && !node_known.exists(da))))
+          wanted[DIR_INTER] = 1;
+        if (has_tag && path_word[15:13] != net_id) begin
+          wanted[DIR_INTER] = 0;
+          wanted[DIR_HOST]  = 0;
+        end
+        if (wanted == 0) reason = NO_TARGET;
+        else begin
+          if (!redbox_on) wanted[DIR_INTER] = 0;
+          if (wanted == 0) reason = MODE_DROP;
+        end
+        if (reason < 0 && has_tag) begin
+          dup = history_test(port, sa, flight[port].seq, wanted, cycle, behind, ahead, raced);
+          if (behind) reason = BEHIND;
+          else begin
+            if (dup[DIR_FWD]) count[16*port+DUP_FWD]++;
+            if (dup[DIR_INTER]) count[16*port+DUP_INTER]++;
+            if (dup[DIR_HOST]) count[16*port+DUP_HOST]++;
+            if (raced) begin
+              dup_race = 1;
+              if (flight[1-port].race_group == 0) begin
+                flight[1-port].race_group = next_group;
+                next_group++;
+              end
+              flight[port].race_group = flight[1-port].race_group;
+              flight[port].race_fwd   = dup[DIR_FWD];
+            end
+            wanted = wanted & ~dup;
+            pending[port].valid = 1;
+            pending[port].source = sa;
+            pending[port].seq = flight[port].seq;
+            pending[port].dirs = wanted;
+            pending[port].ahead = ahead;
+            pending[port].twin = 0;
+            pending[port].header_cycle = cycle;
+            if (!ahead) history_place(sa, flight[port].seq, wanted);
+            if (wanted == 0) reason = -2;
+          end
+        end
+        if (reason == -1) begin
+          mask[1-port] = wanted[DIR_FWD];
+          mask[PORT_INTER] = wanted[DIR_INTER];
+          mask[PORT_HOST] = wanted[DIR_HOST];
+        end
+        flight[port].learn_node = has_tag;
+      end
+    end else if (port == PORT_INTER) begin
+      if (!redbox_on) reason = MODE_DROP;
+      else begin
+        if (!is_proxy(sa)) begin
+          if (proxy_seq.size() >= PROXY_ENTRIES) begin
+            reason = SA_DROP;
+            count[PROXY_REFUSED]++;
+          end else begin
+            proxy_seq[sa] = node_seq;
+            proxy_provisional[sa] = 1;
+            flight[port].new_proxy = 1;
+          end
+        end
+        if (reason < 0) begin
+          if (da == own_mac) mask = 4'b1000;
+          else if (is_proxy(da)) reason = LOCAL_DROP;
+          else mask = mcast ? 4'b1011 : 4'b0011;
+        end
+      end
+    end else begin
+      if (sa != own_mac) reason = SA_DROP;
+      else if (is_proxy(da)) mask = 4'b0100;
+      else if (!mcast && node_known.exists(da)) mask = 4'b0011;
+      else mask = 4'b0111;
+    end
+
+    // Mode and reboot on originated frames
+    if (!is_ring(port) && reason == -1) begin
+      if (!ring_on) mask[1:0] = 0;
+      if (!redbox_on) mask[PORT_INTER] = 0;
+      if (mask == 0) reason = MODE_DROP;
+      else if (reboot_active) begin
+        mask[1:0] = 0;
+        if (mask == 0) reason = REBOOT_DROP;
+      end
+    end
+
+    if (reason >= 0) count_drop(port, reason);
+    if (reason != -1) mask = 0;
+
+    // Sequence number for an inserted tag
+    if (!is_ring(port) && mask[1:0] != 0) begin
+      if (port == PORT_INTER) begin
+        flight[port].seq = proxy_seq[sa];
+        proxy_seq[sa] = proxy_seq[sa] + 16'd1;
+      end else begin
+        flight[port].seq = node_seq;
+        node_seq = node_seq + 16'd1;
+      end
+    end
+    if (port == PORT_INTER) flight[port].predicted = predict_length(head, vlan, etype);
+    flight[port].mask = mask;
+  endfunction
+
+  // OUTPUT EDITING
+  function automatic bytes_t strip_tag(bytes_t data, bit vlan);
+    /*verilator no_inline_task*/
+    bytes_t result;
+    int at;
+    at = vlan ? 16 : 12;
+    foreach (data[i]) if (i < at || i >= at + 6) result.push_back(data[i]);
+    while (result.size() < MIN_FRAME) result.push_back(8'h00);
+    return result;
+  endfunction
+
+  function automatic bytes_t insert_tag(bytes_t data, bit vlan, int out_port, bit [15:0] seq,
+                                        int lsdu_length);
+    bytes_t result;
+    int at;
+    bit [15:0] path_word;
+    at = vlan ? 16 : 12;
+    path_word = {net_id, out_port == PORT_B, 12'(lsdu_length + 6 - 14 - (vlan ? 4 : 0))};
+    foreach (data[i]) begin
+      if (i == at) begin
+        result.push_back(8'h89);
+        result.push_back(8'h2F);
+        result.push_back(path_word[15:8]);
+        result.push_back(path_word[7:0]);
+        result.push_back(seq[15:8]);
+        result.push_back(seq[7:0]);
+      end
+      result.push_back(data[i]);
+    end
+    return result;
+  endfunction
+
+  function automatic void add_item(int out_port, int src_port, bytes_t data, bit error, bit held,
+                                   int group);
+    item_t item;
+    item.out_port = out_port;
+    item.src_port = src_port;
+    item.data = data;
+    item.error = error;
+    item.optional = queue_drops_allowed;
+    item.group = group;
+    item.in_first = flight[src_port].first_cycle;
+    item.path = {port_name(src_port), "_", port_name(out_port)};
+    item.kind = type_name(flight[src_port].etype);
+    item.held = held;
+    item.latency = latency_marking;
+    item.matched = 0;
+    item.out_first = 0;
+    item.epoch = resets;
+    items.push_back(item);
+  endfunction
+
+  // End of frame with the bytes as received (not yet truncated)
+  function automatic void eof(int port, bytes_t data, bit bad_fcs);
+    int status;
+    bytes_t body;
+    bytes_t padded;
+    bytes_t out;
+    bit [2:0] dirs;
+    int offset;
+    int group;
+    bit error;
+    bit held;
+
+    if (discard_next[port]) begin
+      discard_next[port] = 0;
+      count[16*port+RX_TRUNC]++;
+      flight[port] = '{default: 0};
+      return;
+    end
+
+    // End status, truncation first
+    body   = data;
+    status = ST_GOOD;
+    if (body.size() > MAX_FRAME) begin
+      status = ST_TRUNC;
+      while (body.size() > MAX_FRAME) void'(body.pop_back());
+    end else if (bad_fcs) status = ST_BAD_FCS;
+    else if (flight[port].has_tag) begin
+      offset = flight[port].vlan ? 18 : 14;
+      if ((word_at(body, offset) & 16'h0FFF) != 16'(body.size() - offset)) status = ST_SIZE_ERR;
+    end
+    case (status)
+      ST_TRUNC: count[16*port+RX_TRUNC]++;
+      ST_BAD_FCS: count[16*port+RX_BAD_FCS]++;
+      ST_SIZE_ERR: count[16*port+RX_SIZE_ERR]++;
+      default: ;
+    endcase
+    error = status != ST_GOOD;
+
+    // History commit or clear
+    if (is_ring(port) && pending[port].valid) begin
+      dirs = pending[port].dirs;
+      if (flight[port].refused[1-port]) dirs[DIR_FWD] = 0;
+      if (flight[port].refused[PORT_INTER]) dirs[DIR_INTER] = 0;
+      if (flight[port].refused[PORT_HOST]) dirs[DIR_HOST] = 0;
+      if (error) begin
+        if (!pending[port].ahead)
+          history_clear(pending[port].source, pending[port].seq, pending[port].dirs);
+        if (pending[port].twin) count[TWIN_LOSS]++;
+      end else begin
+        if (pending[port].ahead) history_place(pending[port].source, pending[port].seq, dirs);
+        else if (dirs != pending[port].dirs) begin
+          history_clear(pending[port].source, pending[port].seq, pending[port].dirs & ~dirs);
+          if (pending[port].twin) count[TWIN_LOSS]++;
+        end
+      end
+      pending[port].valid = 0;
+    end
+
+    // Table learning at the end
+    if (is_ring(
+            port
+        ) && flight[port].learn_node && !error && !node_known.exists(
+            flight[port].sa
+        )) begin
+      if (node_known.size() >= NODE_ENTRIES) count[NODE_REFUSED]++;
+      else node_known[flight[port].sa] = 1;
+    end
+    if (port == PORT_INTER && flight[port].new_proxy) begin
+      if (error) begin
+        proxy_seq.delete(flight[port].sa);
+        proxy_provisional.delete(flight[port].sa);
+      end else proxy_provisional[flight[port].sa] = 0;
+    end
+
+    if (!flight[port].active) return;
+
+    // Outputs
+    group = 0;
+    if (flight[port].race_fwd) flight[port].mask[1-port] = 1;
+    for (int out_port = 0; out_port < 4; out_port++) begin
+      if (!flight[port].mask[out_port]) continue;
+      if (flight[port].refused[out_port]) begin
+        count[64+8*out_port+DROP_NORMAL]++;
+        continue;
+      end
+      held = port == PORT_HOST ||
+             (port == PORT_INTER && out_port < 2 && flight[port].predicted == 0);
+      if (held && error) begin
+        count[64+8*out_port+DROP_HELD_ERR]++;
+        if (queue_drops_allowed) held_error_free[out_port]++;
+        continue;
+      end
+
+      // Twin race: the forward copy may leave from either twin
+      group = 0;
+      if (is_ring(port) && out_port < 2 && flight[port].race_group != 0)
+        group = flight[port].race_group;
+
+      if (is_ring(port) && out_port >= 2) begin
+        out = flight[port].has_tag ? strip_tag(body, flight[port].vlan) : body;
+        add_item(out_port, port, out, error, 0, group);
+      end else if (is_ring(port) || out_port >= 2) begin
+        add_item(out_port, port, body, error, held, group);
+      end else begin
+        padded = body;
+        while (padded.size() < MIN_FRAME) padded.push_back(8'h00);
+        if (held || flight[port].predicted == padded.size()) begin
+          out = insert_tag(padded, flight[port].vlan, out_port, flight[port].seq, padded.size());
+          add_item(out_port, port, out, error, held, 0);
+        end else begin
+          count[64+8*out_port+PRED_MISMATCH]++;
+          if (padded.size() > flight[port].predicted) begin
+            out = padded;
+            while (out.size() > flight[port].predicted) void'(out.pop_back());
+            out = insert_tag(out, flight[port].vlan, out_port, flight[port].seq,
+                             flight[port].predicted);
+            add_item(out_port, port, out, 1, 0, 0);
+            count[64+8*out_port+TX_FRAMES]++;
+            count[64+8*out_port+TX_ERR]++;
+            if (!error) begin
+              out =
+                  insert_tag(padded, flight[port].vlan, out_port, flight[port].seq, padded.size());
+              add_item(out_port, port, out, 0, 0, 0);
+              items[items.size()-1].latency = 0;
+              count[64+8*out_port+TX_FRAMES]++;
+            end
+            continue;
+          end else begin
+            out = padded;
+            while (out.size() < flight[port].predicted) out.push_back(8'h00);
+            out = insert_tag(out, flight[port].vlan, out_port, flight[port].seq,
+                             flight[port].predicted);
+            add_item(out_port, port, out, 1, 0, 0);
+            error = 1;
+          end
+        end
+      end
+      if (group == 0) begin
+        count[64+8*out_port+TX_FRAMES]++;
+        if (items[items.size()-1].error) count[64+8*out_port+TX_ERR]++;
+      end
+      error = status != ST_GOOD;
+    end
+    flight[port].active = 0;
+  endfunction
+
+  // Proxy forgotten by aging
+  function automatic void forget_proxy(bit [47:0] mac);
+    proxy_seq.delete(mac);
+    proxy_provisional.delete(mac);
+  endfunction
+
+  // Counts a group's TX once it is known which copy went out
+  function automatic void count_group_tx(int out_port, bit error);
+    count[64+8*out_port+TX_FRAMES]++;
+    if (error) count[64+8*out_port+TX_ERR]++;
+  endfunction
+
+endmodule

@@ -1,0 +1,816 @@
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+// COMMON ADDRESSES
+localparam bit [47:0] UNKNOWN_1 = 48'h0E_00_00_00_00_01;
+localparam bit [47:0] UNKNOWN_2 = 48'h0E_00_00_00_00_02;
+localparam bit [47:0] FOREIGN = 48'h02_99_99_99_99_99;
+
+bit [15:0] node_seq[bit [47:0]];
+
+function automatic bit [15:0] take_seq(bit [47:0] node);
+  if (!node_seq.exists(node)) node_seq[node] = 16'd1;
+  node_seq[node] = node_seq[node] + 16'd1;
+  return node_seq[node] - 16'd1;
+endfunction
+
+// Learns a ring node and a proxy, then waits for the outputs to settle
+task automatic learn_tables(int nodes = 2, int proxies = 1);
+  for (int n = 1; n <= nodes; n++)
+    send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, node_mac(n), take_seq(node_mac(n))));
+  for (int x = 1; x <= proxies; x++) send(PORT_INTER, make_frame(MCAST, proxy_mac(x), 80));
+  drain();
+endtask
+
+// Sends a frame on one ring port and its twin on the other after a delay
+task automatic send_pair(int first, bytes_t data, longint delay, bit bad_first = 0);
+  longint start;
+  start = cycle + 4;
+  send(first, data, bad_first, start);
+  send(1 - first, twin_of(data), 0, start + delay);
+endtask
+
+// RING RULES
+task automatic test_rules_ring();
+  bit [47:0] n2;
+  bit [47:0] n3;
+  n2 = node_mac(2);
+  n3 = node_mac(3);
+  learn_tables(1, 1);
+
+  send(PORT_A, ring_frame(PORT_A, OWN_MAC, n2, take_seq(n2)));
+  send(PORT_A, ring_frame(PORT_A, proxy_mac(1), n2, take_seq(n2), 90));
+  send(PORT_A, ring_frame(PORT_A, MCAST, n2, take_seq(n2), 80));
+  send(PORT_A, ring_frame(PORT_A, BCAST, n2, take_seq(n2), 120, 16'h86DD));
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, n2, take_seq(n2), 64));
+  send(PORT_A, ring_frame(PORT_A, node_mac(1), n2, take_seq(n2), 70));
+  send(PORT_A, ring_frame(PORT_A, MCAST, OWN_MAC, 16'd5));
+  send(PORT_A, ring_frame(PORT_A, MCAST, proxy_mac(1), 16'd5));
+  send(PORT_A, make_frame(SUP_DA, n2, 66, 16'h88FB, 1, take_seq(n2), 0));
+  send(PORT_A, make_frame(MCAST, n2, 60, 16'h0800, 1, take_seq(n2), 0, NET_ID ^ 3'd1));
+  send(PORT_A, make_frame(MCAST, n3, 60, 16'h0800));
+  send(PORT_A, make_frame(node_mac(1), n3, 60, 16'h0800));
+  send(PORT_A, make_frame(OWN_MAC, n3, 70, 16'h0806));
+  send(PORT_B, ring_frame(PORT_B, MCAST, node_mac(4), take_seq(node_mac(4)), 100, 16'h0800, 1));
+  send(PORT_B, make_frame(OWN_MAC, n3, 80, 16'h0800, 0, 0, 0, NET_ID, 1));
+  send(PORT_B, ring_frame(PORT_B, MCAST, n2, 16'd40, 200, 16'h88CC));
+  send(PORT_B, ring_frame(PORT_B, UNKNOWN_2, node_mac(5), take_seq(node_mac(5)), 60));
+endtask
+
+// INTERLINK RULES
+task automatic test_rules_inter();
+  bit [47:0] p1;
+  bit [47:0] p2;
+  p1 = proxy_mac(1);
+  p2 = proxy_mac(2);
+  learn_tables(1, 0);
+
+  send(PORT_INTER, make_frame(UNKNOWN_1, p1, 60));
+  send(PORT_INTER, make_frame(MCAST, p1, 90, 16'h86DD));
+  send(PORT_INTER, make_frame(OWN_MAC, p1, 60, 16'h0806));
+  send(PORT_INTER, make_frame(p1, p2, 64));
+  send(PORT_INTER, make_frame(UNKNOWN_1, p2, 120, 16'h88B8, 0, 0, 0, NET_ID, 1));
+  send(PORT_INTER, make_frame(node_mac(1), p2, 100, 16'h88BA));
+  send(PORT_INTER, make_frame(UNKNOWN_2, p2, 90, 16'h88F7));
+  send(PORT_INTER, make_frame(UNKNOWN_2, p2, 110, 16'h0050));
+  send(PORT_INTER, make_frame(UNKNOWN_2, p1, 200, 16'h88CC));
+  send(PORT_INTER, make_frame(UNKNOWN_2, p1, 100, 16'h892F));
+  send(PORT_INTER, make_frame(UNKNOWN_2, p1, 40));
+  send(PORT_INTER, make_frame(UNKNOWN_2, p1, 300, 16'h0800, 0, 0, 0, NET_ID, 1));
+endtask
+
+// HOST RULES
+task automatic test_rules_host();
+  learn_tables(1, 1);
+
+  send(PORT_HOST, make_frame(MCAST, FOREIGN, 60));
+  send(PORT_HOST, make_frame(proxy_mac(1), OWN_MAC, 80));
+  send(PORT_HOST, make_frame(node_mac(1), OWN_MAC, 100));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60, 16'h86DD));
+  send(PORT_HOST, make_frame(UNKNOWN_2, OWN_MAC, 300, 16'h88CC));
+  send(PORT_HOST, make_frame(node_mac(1), OWN_MAC, 44, 16'h0806, 0, 0, 0, NET_ID, 1));
+endtask
+
+// MODES
+task automatic send_mode_set(int round);
+  bit [47:0] n5;
+  n5 = node_mac(5);
+  send(PORT_A, ring_frame(PORT_A, MCAST, n5, take_seq(n5), 70 + round));
+  send(PORT_B, ring_frame(PORT_B, UNKNOWN_1, node_mac(6), take_seq(node_mac(6)), 80));
+  send(PORT_B, make_frame(MCAST, node_mac(7), 64));
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 80 + round));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 66));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(10 + round), 68));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 72 + round));
+  send(PORT_HOST, make_frame(proxy_mac(1), OWN_MAC, 76));
+  send(PORT_HOST, make_frame(node_mac(1), OWN_MAC, 78));
+endtask
+
+task automatic test_modes();
+  bit [1:0] modes[5];
+  modes = '{2'b11, 2'b01, 2'b10, 2'b00, 2'b11};
+  learn_tables(1, 1);
+  foreach (modes[m]) begin
+    set_mode(modes[m][0], modes[m][1]);
+    send_mode_set(m);
+    drain();
+  end
+endtask
+
+// DUPLICATE DISCARD
+task automatic test_duplicates();
+  bit [47:0] s;
+  bit [15:0] q;
+  bytes_t frame;
+  s = node_mac(20);
+  learn_tables(1, 1);
+
+  // Twin after the first copy ended, each way round
+  send_pair(PORT_A, ring_frame(PORT_A, MCAST, s, 16'd100), 600);
+  drain();
+  send_pair(PORT_B, ring_frame(PORT_B, MCAST, s, 16'd101), 600);
+  drain();
+
+  // Twin while the first copy is still pending
+  send_pair(PORT_A, ring_frame(PORT_A, UNKNOWN_1, s, 16'd102, 400), 100);
+  drain();
+  send_pair(PORT_B, ring_frame(PORT_B, OWN_MAC, s, 16'd103, 300), 200);
+  drain();
+
+  // Same sequence, different directions
+  send(PORT_A, ring_frame(PORT_A, OWN_MAC, s, 16'd104));
+  drain();
+  send(PORT_B, ring_frame(PORT_B, MCAST, s, 16'd104));
+  drain();
+
+  // Behind, far ahead, and back inside the new window
+  send(PORT_A, ring_frame(PORT_A, MCAST, s, 16'd100 - 16'd200));
+  send(PORT_A, ring_frame(PORT_A, MCAST, s, 16'd5104));
+  send(PORT_A, ring_frame(PORT_A, MCAST, s, 16'd5060));
+  send(PORT_A, ring_frame(PORT_A, MCAST, s, 16'd5000));
+  drain();
+  send(PORT_B, ring_frame(PORT_B, MCAST, s, 16'd5060));
+  drain();
+
+  // Wrap of the sequence number
+  q = 16'd65530;
+  for (int k = 0; k < 12; k++) begin
+    frame = ring_frame(PORT_A, UNKNOWN_1, node_mac(21), q);
+    send(PORT_A, frame);
+    send(PORT_B, twin_of(frame), 0, cycle + 300 + 300 * k);
+    q = q + 16'd1;
+  end
+  drain();
+
+  // A source seen on B first
+  for (int k = 0; k < 4; k++) begin
+    frame = ring_frame(PORT_B, MCAST, node_mac(22), 16'(7 + k), 90);
+    send(PORT_B, frame);
+    send(PORT_A, twin_of(frame), 0, cycle + 700 + 250 * k);
+  end
+endtask
+
+// TWINS FAR APART
+task automatic test_twins_far();
+  bytes_t frames[$];
+  longint start;
+  learn_tables(1, 1);
+  start = cycle + 10;
+  for (int k = 0; k < 100; k++)
+    frames.push_back(ring_frame(PORT_A, UNKNOWN_1, node_mac(30), 16'(k), 60 + (k % 7) * 10));
+  foreach (frames[k]) send(PORT_A, frames[k], 0, start);
+
+  // Copies on B trail by about forty frames
+  for (int k = 40; k < 100; k++) send(PORT_B, twin_of(frames[k]), 0, start + 40 * 250);
+  drain();
+  for (int k = 0; k <= 39; k++) send(PORT_B, twin_of(frames[k]));
+  for (int k = 100; k < 110; k++)
+    send(PORT_B, ring_frame(PORT_B, UNKNOWN_1, node_mac(30), 16'(k), 60));
+endtask
+
+// TWINS IN THE SAME OR ADJACENT CYCLES
+task automatic test_twins_same_cycle();
+  bytes_t frame;
+  longint start;
+  learn_tables(1, 1);
+  start = cycle + 10;
+  for (int k = 0; k < 24; k++) begin
+    frame = ring_frame(PORT_A, k % 3 == 0 ? MCAST : UNKNOWN_1, node_mac(40 + k % 4), 16'(200 + k),
+                       60 + 4 * k);
+    send(PORT_A, frame, 0, start + 400 * k);
+    send(PORT_B, twin_of(frame), 0, start + 400 * k + (k % 4));
+  end
+endtask
+
+// ERRORS
+task automatic test_errors();
+  bytes_t frame;
+  longint start;
+  learn_tables(1, 1);
+
+  // Runts
+  send(PORT_A, make_frame(MCAST, node_mac(50), 20));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 23));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 12));
+  drain();
+
+  // Bad FCS and size error on the ring, then the good twin
+  frame = ring_frame(PORT_A, MCAST, node_mac(51), 16'd1, 200);
+  send(PORT_A, frame, 1);
+  drain();
+  send(PORT_B, twin_of(frame));
+  drain();
+  frame = make_frame(MCAST, node_mac(51), 150, 16'h0800, 1, 16'd2, 0, NET_ID, 0, 16'h6005, 2);
+  send(PORT_A, frame);
+  drain();
+  frame = ring_frame(PORT_B, MCAST, node_mac(51), 16'd2, 150);
+  send(PORT_B, frame);
+  drain();
+
+  // Oversize on the ring and the interlink
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(52), 16'd1, 1600));
+  drain();
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 1580, 16'h88CC));
+  drain();
+
+  // Interlink: cut-through and held, bad FCS, new proxy removed at the bad end
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(5), 300), 1);
+  drain();
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(5), 90));
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 200, 16'h88CC), 1);
+  drain();
+
+  // Host frame with a bad FCS is held and dropped
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 200), 1);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 100));
+  drain();
+
+  // Twin that relied on a copy which then ended bad
+  frame = ring_frame(PORT_A, MCAST, node_mac(53), 16'd9, 1000);
+  send_pair(PORT_A, frame, 300, 1);
+  drain();
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(53), 16'd10, 100));
+endtask
+
+// LATENCY, RING INPUTS
+bit [15:0] latency_types[8] = '{
+    16'h0800,
+    16'h86DD,
+    16'h0806,
+    16'h88B8,
+    16'h88BA,
+    16'h88F7,
+    16'h0040,
+    16'h88CC
+};
+
+task automatic test_latency_ring();
+  longint start;
+  int k;
+  learn_tables(1, 1);
+  u_model.latency_marking = 1;
+  start = cycle + 10;
+  k = 0;
+  foreach (latency_types[t]) begin
+    for (int size = 0; size < 3; size++) begin
+      send(PORT_A, ring_frame(
+           PORT_A,
+           MCAST,
+           node_mac(
+               60
+           ),
+           take_seq(
+               node_mac(60)
+           ),
+           size == 0 ? 60 : size == 1 ? 300 : 1000,
+           latency_types[t],
+           size == 2
+           ), 0, start + 4000 * k);
+      k++;
+      send(PORT_B, ring_frame(
+           PORT_B, MCAST, node_mac(61), take_seq(node_mac(61)), 60 + 50 * size, latency_types[t]),
+           0, start + 4000 * k);
+      k++;
+    end
+  end
+endtask
+
+// LATENCY, INTERLINK AND HOST INPUTS
+task automatic test_latency_inter_ring();
+  longint start;
+  int k;
+  learn_tables(1, 1);
+  u_model.latency_marking = 1;
+  start = cycle + 10;
+  k = 0;
+  foreach (latency_types[t]) begin
+    for (int size = 0; size < 3; size++) begin
+      send(PORT_INTER, make_frame(
+           UNKNOWN_1,
+           proxy_mac(
+               1
+           ),
+           size == 0 || latency_types[t] == 16'h0806 ? 60 : size == 1 ? 300 : 1000,
+           latency_types[t],
+           0,
+           0,
+           0,
+           NET_ID,
+           size == 2
+           ), 0, start + 6000 * k);
+      k++;
+    end
+  end
+  for (int size = 0; size < 2; size++) begin
+    send(PORT_HOST, make_frame(MCAST, OWN_MAC, size == 0 ? 60 : 500), 0, start + 6000 * k);
+    k++;
+  end
+endtask
+
+// ALL PORTS AT LINE RATE
+task automatic test_line_rate_all();
+  longint start;
+  learn_tables(1, 1);
+  u_model.queue_drops_allowed = 1;
+  set_ready(PORT_HOST, READY_RANDOM, 60);
+  start = cycle + 10;
+  require_queue_drops = 1;
+  for (int k = 0; k < 300; k++) begin
+    send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(70), 16'(k)), 0, start);
+    send(PORT_B, ring_frame(PORT_B, UNKNOWN_1, node_mac(71), 16'(k)), 0, start);
+    send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 60), 0, start);
+    send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60), 0, start);
+  end
+endtask
+
+// RESET UNDER TRAFFIC
+task automatic random_traffic(int frames, longint start, int spacing);
+  for (int k = 0; k < frames; k++) begin
+    send(PORT_A, ring_frame(
+         PORT_A, MCAST, node_mac(80), take_seq(node_mac(80)), 60 + $urandom_range(300)), 0,
+         start + spacing * k);
+    send(PORT_B, ring_frame(
+         PORT_B, UNKNOWN_1, node_mac(81), take_seq(node_mac(81)), 60 + $urandom_range(300)), 0,
+         start + spacing * k);
+    send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 60 + $urandom_range(300)), 0,
+         start + spacing * k);
+    send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60 + $urandom_range(300)), 0, start + spacing * k);
+  end
+endtask
+
+task automatic test_reset_mid_traffic();
+  bit [31:0] value;
+  longint start;
+  learn_tables(1, 1);
+  random_traffic(4, cycle + 10, 1500);
+  drain(200);
+
+  // Long frames on every input, with the reset inside all of them
+  start = cycle + 10;
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(80), take_seq(node_mac(80)), 1200), 0, start);
+  send(PORT_B, ring_frame(PORT_B, UNKNOWN_1, node_mac(81), take_seq(node_mac(81)), 1100), 0,
+       start + 40);
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 1000), 0, start + 80);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 1300), 0, start + 120);
+  random_traffic(3, start + 4000, 1500);
+  wait_cycles(1200 + $urandom_range(800));
+  if (!g_port[0].u_source.in_frame || !g_port[1].u_source.in_frame ||
+      !g_port[2].u_source.in_frame || !g_port[3].u_source.in_frame)
+    fail("an input was not inside a frame when reset came");
+
+  // Reset, then a register write and the rest of each frame in the first cycle
+  apply_reset(8);
+  reg_write(`CRS_REG_MAC_LO, OWN_MAC[31:0]);
+  reg_read(`CRS_REG_MAC_LO, value);
+  if (value != OWN_MAC[31:0]) fail($sformatf("MAC_LO reads 0x%08h after reset", value));
+  reg_read(`CRS_REG_STATUS, value);
+  if (value[0]) fail("STATUS.init_done set during the init walk");
+  configure();
+  drain();
+  learn_tables(1, 1);
+  random_traffic(6, cycle + 10, 1500);
+endtask
+
+// RESET MARKER
+task automatic test_reset_marker();
+  learn_tables(1, 1);
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(85), 16'd1, 1500));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 1400));
+  wait_cycles(1200);
+  apply_reset(4);
+  configure();
+  drain();
+  learn_tables(1, 1);
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(85), 16'd1, 200));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 150));
+endtask
+
+// HOST STALLED INSIDE A FRAME
+task automatic test_host_stall();
+  longint start;
+  learn_tables(2, 1);
+  u_model.latency_marking = 1;
+  start = cycle + 10;
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 1500), 0, start, 700, 20000);
+
+  // Ring and interlink frames take turns so that each finds its outputs idle
+  for (int k = 0; k < 12; k++) begin
+    send(PORT_A, ring_frame(PORT_A, node_mac(1), node_mac(2), take_seq(node_mac(2)), 60 + 5 * k), 0,
+         start + 600 + 1600 * k);
+    send(PORT_INTER, make_frame(
+         UNKNOWN_2,
+         proxy_mac(
+             1
+         ),
+         latency_types[k%7] == 16'h0806 ? 60 : 60 + 12 * k,
+         latency_types[k%7]
+         ), 0, start + 1100 + 1600 * k);
+  end
+  wait_source_idle(PORT_A);
+  if (source_pending(PORT_HOST) == 0) fail("host frame ended before the ring traffic");
+endtask
+
+// THREE MAXIMUM FRAMES AT A NEARLY FULL QUOTA
+task automatic test_quota_three_max();
+  longint start;
+  learn_tables(1, 1);
+  reg_write(`CRS_REG_QUOTA_NORM, 32'd80);
+  set_ready(PORT_B, READY_NEVER);
+  send(PORT_A, ring_frame(PORT_A, node_mac(1), node_mac(90), 16'd1, 1000));
+  wait_source_idle(PORT_A);
+  wait_cycles(300);
+  start = cycle + 10;
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, node_mac(90), 16'd2, 1536), 0, start);
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 1536), 0, start);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 1536), 0, start);
+  wait_source_idle(PORT_A);
+  wait_source_idle(PORT_INTER);
+  wait_source_idle(PORT_HOST);
+  wait_cycles(500);
+  set_ready(PORT_B, READY_LINE);
+  u_model.queue_drops_allowed = 0;
+  foreach (u_model.items[i]) if (u_model.items[i].out_port == PORT_B) u_model.items[i].optional = 1;
+  expect_queue_drops = '{0, 1, 0, 0};
+endtask
+
+// PREDICTION MISMATCH
+task automatic test_pred_mismatch();
+  learn_tables(1, 1);
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 300, 16'h0800, 0, 0, 0, NET_ID, 0, 0, 0, -100
+       ));
+  drain();
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 300, 16'h0800, 0, 0, 0, NET_ID, 0, 0, 0, 100
+       ));
+  drain();
+  send(PORT_INTER, make_frame(
+       MCAST, proxy_mac(1), 400, 16'h86DD, 0, 0, 0, NET_ID, 1, 16'h0007, 0, -120));
+  drain();
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 250, 16'h88B8, 0, 0, 0, NET_ID, 0, 0, 0, 60
+       ));
+  drain();
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 500, 16'h0800, 0, 0, 0, NET_ID, 0, 0, 0, -200
+       ), 1);
+  drain();
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 80));
+endtask
+
+// PROVISIONAL PROXY WITH A BAD FCS
+task automatic test_proxy_bad_fcs();
+  longint start;
+  bit [47:0] x;
+  x = node_mac(95);
+  learn_tables(1, 1);
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, x, take_seq(x)));
+  drain();
+  start = cycle + 10;
+  send(PORT_INTER, make_frame(UNKNOWN_2, x, 1000), 1, start);
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, x, take_seq(x), 100), 0, start + 500);
+  send(PORT_B, ring_frame(PORT_B, MCAST, x, take_seq(x), 100), 0, start + 900);
+  drain();
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, x, take_seq(x), 100));
+  send(PORT_INTER, make_frame(UNKNOWN_2, proxy_mac(1), 100));
+endtask
+
+// PROXY SEQUENCE AFTER RELEARNING
+task automatic test_proxy_seq_seed();
+  learn_tables(1, 0);
+  reg_write(`CRS_REG_TICK, 32'd64);
+  reg_write(`CRS_REG_PROXY_FORGET, 32'd20);
+  for (int k = 0; k < 5; k++) send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60 + k));
+  drain();
+  for (int k = 0; k < 3; k++) send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(7), 70 + k));
+  drain();
+  for (int k = 0; k < 10; k++) send(PORT_HOST, make_frame(MCAST, OWN_MAC, 80 + k));
+  drain();
+  wait_cycles(64 * 20 * 10);
+  u_model.forget_proxy(proxy_mac(7));
+  for (int k = 0; k < 2; k++) send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(7), 90 + k));
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(8), 96));
+endtask
+
+// REBOOT INTERVAL
+task automatic test_reboot_interval();
+  bit [31:0] status;
+  longint released;
+  longint ended;
+  released = cycle;
+  configure(0);
+  reg_write(`CRS_REG_TICK, 32'd100);
+  reg_write(`CRS_REG_REBOOT, 32'd40);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60));
+  send(PORT_HOST, make_frame(UNKNOWN_1, OWN_MAC, 70));
+  send(PORT_HOST, make_frame(node_mac(1), OWN_MAC, 70));
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 80));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 90));
+  wait_cycles(800);
+  reg_read(`CRS_REG_STATUS, status);
+  if (status[1:0] != 2'b11) fail($sformatf("STATUS 0x%0h during the reboot interval", status));
+  wait_ready(1000000);
+  ended = cycle - released;
+  $display("reboot interval ended %0d cycles after reset (40 ticks of 100 cycles)", ended);
+  if (ended < 39 * 100) fail($sformatf("reboot interval ended after %0d cycles", ended));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60));
+  send(PORT_INTER, make_frame(UNKNOWN_1, proxy_mac(1), 80));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(2), 90));
+endtask
+
+// REFUSED DIRECTION GIVEN BACK
+task automatic test_refused_twin();
+  bytes_t frame;
+  learn_tables(1, 1);
+  reg_write(`CRS_REG_QUOTA_NORM, 32'd25);
+  set_ready(PORT_INTER, READY_NEVER);
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, node_mac(97), 16'd1, 1500));
+  wait_source_idle(PORT_A);
+  wait_cycles(200);
+  u_model.refuse_next[PORT_A] = 4'b0100;
+  frame = ring_frame(PORT_A, UNKNOWN_1, node_mac(97), 16'd2, 100);
+  send(PORT_A, frame);
+  wait_source_idle(PORT_A);
+  wait_cycles(200);
+  set_ready(PORT_INTER, READY_LINE);
+  drain();
+  send(PORT_B, twin_of(frame));
+endtask
+
+// REGISTERS
+task automatic test_registers();
+  bit [31:0] value;
+  bit [31:0] resets[bit [11:0]];
+  resets[`CRS_REG_ID] = `CRS_ID_VALUE;
+  resets[`CRS_REG_VERSION] = `CRS_VERSION_VALUE;
+  resets[`CRS_REG_MODE] = 32'h3;
+  resets[`CRS_REG_MAC_LO] = 0;
+  resets[`CRS_REG_MAC_HI] = 0;
+  resets[`CRS_REG_NET_ID] = 0;
+  resets[`CRS_REG_SUP_DA] = 0;
+  resets[`CRS_REG_TICK] = 333000;
+  resets[`CRS_REG_NODE_FORGET] = 60000;
+  resets[`CRS_REG_HIST_FORGET] = 400;
+  resets[`CRS_REG_PROXY_FORGET] = 60000;
+  resets[`CRS_REG_REBOOT] = 500;
+  resets[`CRS_REG_SUP_INTERVAL] = 2000;
+  resets[`CRS_REG_MAXF_EXP] = 1536;
+  resets[`CRS_REG_MAXF_NORM] = 1536;
+  resets[`CRS_REG_QUOTA_EXP] = 64;
+  resets[`CRS_REG_QUOTA_NORM] = 192;
+  resets[`CRS_REG_IRQ_ENABLE] = 0;
+  foreach (resets[address]) begin
+    reg_read(address, value);
+    if (value != resets[address])
+      fail($sformatf(
+           "register 0x%03h resets to 0x%0h, 0x%0h expected", address, value, resets[address]));
+  end
+
+  // Read-only and unmapped addresses
+  reg_write(`CRS_REG_ID, 32'h12345678, 2'b10);
+  reg_read(`CRS_REG_ID, value);
+  if (value != `CRS_ID_VALUE) fail("write to ID changed it");
+  reg_read(12'h0F0, value, 2'b10);
+  if (value != 0) fail($sformatf("unmapped read returns 0x%0h", value));
+  reg_write(12'h0F0, 32'h1, 2'b10);
+
+  // Write and read back, unused bits read 0
+  reg_write(`CRS_REG_SUP_DA, 32'hFFFF_FFA5);
+  reg_read(`CRS_REG_SUP_DA, value);
+  if (value != 32'h0000_00A5) fail($sformatf("SUP_DA reads 0x%0h", value));
+  reg_write(`CRS_REG_QUOTA_EXP, 32'hFFFF_FFFF);
+  reg_read(`CRS_REG_QUOTA_EXP, value);
+  if (value != 32'h0000_01FF) fail($sformatf("QUOTA_EXP reads 0x%0h", value));
+  reg_write(`CRS_REG_QUOTA_EXP, 32'd64);
+
+  // Init done interrupt, enable and clear
+  configure();
+  reg_read(`CRS_REG_IRQ_STATUS, value);
+  if (!value[`CRS_IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not set after the walk");
+  if (irq) fail("irq high with nothing enabled");
+  reg_write(`CRS_REG_IRQ_ENABLE, 32'h1 << `CRS_IRQ_INIT_DONE);
+  wait_cycles(2);
+  if (!irq) fail("irq low with INIT_DONE enabled and set");
+  irq_cleared = 1;
+  reg_write(`CRS_REG_IRQ_STATUS, 32'h1 << `CRS_IRQ_INIT_DONE);
+  wait_cycles(2);
+  reg_read(`CRS_REG_IRQ_STATUS, value);
+  if (value[`CRS_IRQ_INIT_DONE]) fail("IRQ_STATUS.INIT_DONE not cleared by a write of one");
+  if (irq) fail("irq still high after the clear");
+
+  // Frames still pass after the accesses
+  learn_tables(1, 1);
+endtask
+
+// RANDOM MIX
+// The dense mix has no twins, because a queue that refuses a frame gives its
+// history bit back and the model cannot tell which frames were refused.
+task automatic test_random(bit dense = 0);
+  bit [47:0] da;
+  bit [47:0] sa;
+  bytes_t frame;
+  longint next[4];
+  bit [15:0] types[10];
+  int pick;
+  types = '{
+      16'h0800,
+      16'h86DD,
+      16'h0806,
+      16'h88B8,
+      16'h88BA,
+      16'h88F7,
+      16'h0100,
+      16'h88CC,
+      16'h9000,
+      16'h0800
+  };
+  learn_tables(4, 4);
+  u_model.queue_drops_allowed = dense;
+  set_ready(PORT_HOST, READY_RANDOM, 60);
+  g_port[0].u_source.noise = 1;
+  g_port[1].u_source.noise = 1;
+  g_port[2].u_source.noise = 1;
+  g_port[3].u_source.noise = 1;
+  if (dense) set_pace(PORT_HOST, PACE_FULL, 20);
+  for (int p = 0; p < 4; p++) next[p] = cycle + 10 + $urandom_range(500);
+  for (int k = 0; k < 150; k++) begin
+    // Ring frame on A or B, often with its twin
+    pick = $urandom_range(99);
+    case ($urandom_range(
+        5
+    ))
+      0: da = MCAST;
+      1: da = UNKNOWN_1;
+      2: da = node_mac(1 + $urandom_range(3));
+      3: da = OWN_MAC;
+      4: da = proxy_mac(1 + $urandom_range(3));
+      default: da = BCAST;
+    endcase
+    sa = pick < 4 ? proxy_mac(1) : pick < 6 ? OWN_MAC : node_mac(1 + $urandom_range(7));
+    begin
+      int first;
+      int length;
+      first  = $urandom_range(1);
+      length = 60 + $urandom_range(pick < 10 ? 1000 : 200);
+      if (pick >= 90) frame = make_frame(da, sa, length, types[$urandom_range(9)]);
+      else
+        frame = ring_frame(
+            first, da, sa, take_seq(sa), length, types[$urandom_range(9)], $urandom_range(9) == 0
+        );
+      if (pick >= 20 && pick < 90 && !dense) begin
+        send(first, frame, 0, next[first]);
+        send(1 - first, twin_of(frame), 0, next[first] + ($urandom_range(1) ? $urandom_range(20
+             ) : $urandom_range(3000)));
+      end else begin
+        send(first, frame, pick >= 10 && pick < 14, next[first]);
+      end
+      next[first] += dense ? 100 + $urandom_range(300) : 400 + $urandom_range(1600);
+    end
+
+    // Interlink frame
+    case ($urandom_range(
+        3
+    ))
+      0: da = MCAST;
+      1: da = UNKNOWN_2;
+      2: da = OWN_MAC;
+      default: da = node_mac(1 + $urandom_range(3));
+    endcase
+    pick = $urandom_range(9);
+    send(PORT_INTER, make_frame(
+         da,
+         proxy_mac(
+             1 + $urandom_range(3)
+         ),
+         types[pick] == 16'h0806 ? 60 : 60 + $urandom_range(
+             400
+         ),
+         types[pick],
+         0,
+         0,
+         0,
+         NET_ID,
+         $urandom_range(
+             7) == 0
+         ), $urandom_range(19) == 0, next[PORT_INTER]);
+    next[PORT_INTER] += dense ? 100 + $urandom_range(400) : 600 + $urandom_range(2000);
+
+    // Host frame
+    if (k % 2 == 0) begin
+      case ($urandom_range(
+          3
+      ))
+        0: da = MCAST;
+        1: da = node_mac(1 + $urandom_range(3));
+        2: da = proxy_mac(1 + $urandom_range(3));
+        default: da = UNKNOWN_1;
+      endcase
+      send(PORT_HOST, make_frame(
+           da,
+           $urandom_range(
+               15
+           ) == 0 ? FOREIGN : OWN_MAC,
+           60 + $urandom_range(
+               300
+           ),
+           types[$urandom_range(
+               9)]
+           ), $urandom_range(24) == 0, next[PORT_HOST], $urandom_range(3) == 0 ? 30 : -1,
+           $urandom_range(200));
+      next[PORT_HOST] += dense ? 200 + $urandom_range(600) : 1500 + $urandom_range(2000);
+    end
+  end
+endtask
+
+// PROXY TABLE FULL
+task automatic test_proxy_full();
+  longint start;
+  learn_tables(1, 0);
+  start = cycle + 10;
+  for (int k = 0; k < 513; k++)
+    send(PORT_INTER, make_frame(OWN_MAC, proxy_mac(1000 + k), 60), 0, start);
+  drain();
+
+  // Frames of every kind from a proxy come back and are removed
+  for (int k = 0; k < 40; k++)
+    send(k % 2 == 0 ? PORT_A : PORT_B, ring_frame(k % 2, MCAST, proxy_mac(1000 + 13 * k), 16'(k), 60
+         ));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1000 + 512), 70));
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1000 + 3), 70));
+  send(PORT_A, ring_frame(PORT_A, MCAST, proxy_mac(1000 + 512), 16'd1, 60));
+endtask
+
+// NODE TABLE FULL
+task automatic test_node_full();
+  longint start;
+  learn_tables(0, 1);
+  start = cycle + 10;
+  for (int k = 0; k < 257; k++)
+    send(k % 2 == 0 ? PORT_A : PORT_B, ring_frame(k % 2, UNKNOWN_1, node_mac(300 + k), 16'd1, 60),
+         0, start);
+  drain();
+
+  // A known node gets host frames on A and B only, the refused one also on the interlink
+  send(PORT_HOST, make_frame(node_mac(300), OWN_MAC, 64));
+  send(PORT_HOST, make_frame(node_mac(300 + 255), OWN_MAC, 64));
+  send(PORT_HOST, make_frame(node_mac(300 + 256), OWN_MAC, 64));
+  send(PORT_A, ring_frame(PORT_A, node_mac(300 + 256), node_mac(300 + 7), 16'd2, 64));
+endtask
+
+// SMOKE
+task automatic test_smoke();
+  learn_tables(1, 1);
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(3), 16'd1));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60));
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "registers": test_registers();
+    "rules_ring": test_rules_ring();
+    "rules_inter": test_rules_inter();
+    "rules_host": test_rules_host();
+    "modes": test_modes();
+    "duplicates": test_duplicates();
+    "twins_far": test_twins_far();
+    "twins_same_cycle": test_twins_same_cycle();
+    "errors": test_errors();
+    "latency_ring": test_latency_ring();
+    "latency_inter_ring": test_latency_inter_ring();
+    "line_rate_all": test_line_rate_all();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "reset_marker": test_reset_marker();
+    "host_stall": test_host_stall();
+    "quota_three_max": test_quota_three_max();
+    "pred_mismatch": test_pred_mismatch();
+    "proxy_bad_fcs": test_proxy_bad_fcs();
+    "proxy_seq_seed": test_proxy_seq_seed();
+    "reboot_interval": test_reboot_interval();
+    "refused_twin": test_refused_twin();
+    "random": test_random();
+    "random_dense": test_random(1);
+    "proxy_full": test_proxy_full();
+    "node_full": test_node_full();
+    default: fail("no such test");
+  endcase
+endtask
+
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC
