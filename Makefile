@@ -1,0 +1,112 @@
+SHELL := /bin/bash
+
+TOP := crs_redbox
+FLOW_HOME ?= /opt/orfs/flow
+PYTHON ?= /usr/bin/python3
+
+BUILD_JOBS ?= 2
+TEST_JOBS ?= 4
+TEST_TIMEOUT ?= 300
+MUTANT_JOBS ?= 2
+MODEL_TIMEOUT ?= 300
+
+export TMPDIR := /tmp
+export BUILD_JOBS TEST_JOBS TEST_TIMEOUT MUTANT_JOBS PYTHON
+
+RTL_LIST ?= rtl/$(TOP).f
+RTL_FLAGS := -Irtl -f $(RTL_LIST)
+
+.PHONY: all lint elab test mutants mutants-draw model syn-copy synth pnr clean
+
+all: lint elab test
+
+# LINT
+lint:
+	verilator -Wall --lint-only $(RTL_FLAGS) -y rtl/macros --top-module $(TOP) rtl/lint_waivers.vlt
+	slang --std 1364-2005 -Wextra -Werror $(shell sed -n 's|^// slang \(-Wno-[a-z-]*\).*|\1|p' rtl/lint_waivers.vlt) \
+	  -q $(RTL_FLAGS) -y rtl/macros --top $(TOP)
+	@echo "lint clean"
+
+# ELABORATION
+# Latches are listed by their output nets before the assertion stops the run.
+LATCHES := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+ELAB := read_verilog -lib rtl/macros/*.v;
+ELAB += read_slang $(RTL_FLAGS) --top $(TOP);
+ELAB += hierarchy -check -top $(TOP);
+ELAB += proc;
+ELAB += flatten;
+ELAB += tee -o build/elab/latches.txt select -list $(LATCHES) %u %u %u %co:+[Q] w:* %i;
+ELAB += select -assert-none $(LATCHES);
+ELAB += check -assert
+
+elab:
+	@mkdir -p build/elab
+	yosys -q -l build/elab/yosys.log -p '$(ELAB)'
+	@echo "elab clean"
+
+# TESTS
+test:
+	dv/scripts/run_tests.sh
+
+# MUTANTS
+mutants:
+	dv/mutants/run.sh
+
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py
+
+# PROTOCOL MODELS
+# Each model is compiled to C by rumur and must finish within MODEL_TIMEOUT seconds.
+model:
+	@mkdir -p build/model
+	@models=$$(ls model/*.m 2>/dev/null); \
+	if [ -z "$$models" ]; then echo "FAIL no model in model/"; exit 1; fi; \
+	failed=0; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  if rumur --deadlock-detection stuck --threads $(BUILD_JOBS) --output build/model/$$name.c $$model >build/model/$$name.log 2>&1 && \
+	     cc -O2 -mcx16 -pthread -o build/model/$$name build/model/$$name.c >>build/model/$$name.log 2>&1 && \
+	     timeout $(MODEL_TIMEOUT) build/model/$$name >>build/model/$$name.log 2>&1; then \
+	    echo "PASS $$name: $$(grep -m1 'rules fired in' build/model/$$name.log | sed 's/^[[:space:]]*//')"; \
+	  else \
+	    echo "FAIL $$name, see build/model/$$name.log"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# SYNTHESIS AND LAYOUT
+# The flow runs on a copy of the sources in build/syn, never in the repository.
+SYN_DIR := build/syn
+ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(SYN_DIR)/config.mk \
+	WORK_HOME=$(CURDIR)/$(SYN_DIR) FLOW_HOME=$(FLOW_HOME) DESIGN_NAME=$(TOP)
+
+syn-copy:
+	@rm -rf $(SYN_DIR)/src
+	@mkdir -p $(SYN_DIR)/src/macros
+	cp $$(grep -v '^[-+]' $(RTL_LIST)) rtl/*.vh $(SYN_DIR)/src/
+	cp rtl/macros/*.v $(SYN_DIR)/src/macros/
+	cp syn/config.mk syn/constraints.sdc syn/synth_timing.tcl $(SYN_DIR)/
+
+synth: syn-copy
+	$(ORFS) synth
+	LIB_FILES="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  NETLIST=$(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v SDC=$(SYN_DIR)/constraints.sdc TOP=$(TOP) \
+	  sta -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl >$(SYN_DIR)/synth_timing.rpt 2>&1; \
+	  status=$$?; tail -n 4 $(SYN_DIR)/synth_timing.rpt; exit $$status
+
+# Slack figures are the worst over the WC and BC corners.
+PNR_CHECK := import json, sys; \
+  route = json.load(open(sys.argv[1] + "/5_2_route.json")); \
+  final = json.load(open(sys.argv[1] + "/6_report.json")); \
+  drc = route["detailedroute__route__drc_errors"]; \
+  setup = final["finish__timing__setup__ws"]; \
+  hold = final["finish__timing__hold__ws"]; \
+  print("router DRC violations %d, setup slack %.1f ps, hold slack %.1f ps" % (drc, setup, hold)); \
+  sys.exit(drc != 0 or setup < 0 or hold < 0)
+
+pnr: syn-copy
+	$(ORFS) NUM_CORES=$(BUILD_JOBS) finish
+	$(PYTHON) -c '$(PNR_CHECK)' $(SYN_DIR)/logs/asap7/$(TOP)/base
+
+clean:
+	rm -rf build/test build/elab build/mutants build/model build/syn

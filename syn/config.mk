@@ -1,0 +1,32 @@
+export PLATFORM = asap7
+export DESIGN_NAME = crs_redbox
+
+# SOURCES
+# The top Makefile copies the synthesis file list and the macro names next to this file.
+CRS_SYN_DIR := $(dir $(DESIGN_CONFIG))
+export VERILOG_FILES = $(sort $(wildcard $(CRS_SYN_DIR)src/*.v))
+export VERILOG_INCLUDE_DIRS = $(CRS_SYN_DIR)src
+export SDC_FILE = $(CRS_SYN_DIR)constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+CRS_MACROS = $(basename $(notdir $(wildcard $(CRS_SYN_DIR)src/macros/fakeram7_*.v)))
+export ADDITIONAL_LEFS = $(foreach macro,$(CRS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CRS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
