@@ -1,0 +1,134 @@
+#!/usr/bin/env bash
+set -u
+
+table=dv/mutants/mutants.tsv
+units=dv/mutants/units.tsv
+jobs=${MUTANT_JOBS:-2}
+root=$PWD
+export root table
+
+row_of() {
+  awk -F '\t' -v id="$1" '$1 == id' "$table"
+}
+
+# ONE MUTANT
+# Builds a copy of rtl/ with one line changed and runs the row's test against it. The result
+# file holds KILLED, SURVIVED or ERROR and a reason.
+run_one() {
+  local id=$1 file line unit class old new test status
+  IFS=$'\t' read -r _ file line unit class old new test status <<<"$(row_of "$id")"
+  local dir=build/mutants/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+
+  # APPLY
+  # The line is found by number, or by its text if it has moved since the draw.
+  if ! OLD=$old NEW=$new awk -v number="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0; trimmed[NR] = text }
+    END {
+      target = 0
+      if (trimmed[number] == ENVIRON["OLD"]) target = number
+      else for (i = 1; i <= NR; i++) if (trimmed[i] == ENVIRON["OLD"]) { hits++; target = i }
+      if (target == 0 || hits > 1) exit 3
+      for (i = 1; i <= NR; i++) {
+        if (i == target) { match(lines[i], /^[ \t]*/); print substr(lines[i], 1, RLENGTH) ENVIRON["NEW"] }
+        else print lines[i]
+      }
+    }' "$file" >"$dir/$file.new"; then
+    echo "ERROR line gone from $file, the row must leave the table" >"$dir/result"
+    return
+  fi
+  mv "$dir/$file.new" "$dir/$file"
+  diff "$file" "$dir/$file" >"$dir/mutant.diff"
+
+  # BUILD AND RUN
+  # Warnings are not fatal here, since a fault often leaves a width or range warning behind.
+  echo "$test" >"$dir/test.list"
+  (cd "$dir" && TEST_OUT=test KNOWN_LIST=none SIM_EXTRA_FLAGS=-Wno-fatal \
+    "$root/dv/scripts/run_tests.sh" test.list) >"$dir/run.log" 2>&1
+  local bench name seed result
+  read -r bench name seed <<<"$test"
+  result=$(cat "$dir/test/${bench}_${name}_${seed}/result" 2>/dev/null || echo "BUILD no result")
+  case ${result%% *} in
+    PASS) echo "SURVIVED test passed" >"$dir/result" ;;
+    FAIL) echo "KILLED ${result#* }" >"$dir/result" ;;
+    TIMEOUT) echo "SURVIVED wall-clock time-out" >"$dir/result" ;;
+    *) echo "ERROR does not build, see $dir/test/sim/$bench/build.log" >"$dir/result" ;;
+  esac
+}
+
+if [ "${1:-}" = "--one" ]; then
+  run_one "$2"
+  exit 0
+fi
+
+if [ ! -f "$table" ]; then
+  echo "FAIL $table is missing, the lines have not been drawn"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# ENABLED UNITS
+declare -A enabled=()
+if [ -f "$units" ]; then
+  while IFS=$'\t' read -r unit pass; do
+    [ "$pass" = yes ] && enabled[$unit]=1
+  done < <(grep -v -e '^#' -e '^unit' "$units")
+fi
+
+# SELECTION
+passed=0
+failed=0
+waiting=0
+declare -a ids=()
+declare -A note=()
+while IFS=$'\t' read -r id file line unit class old new test status; do
+  if [ -z "${enabled[$unit]:-}" ]; then
+    waiting=$((waiting + 1))
+  elif [[ "$status" == equivalent* ]]; then
+    echo "EQUIVALENT $id $file:$line: ${status#equivalent}"
+    passed=$((passed + 1))
+  elif ! [[ "$test" =~ ^[a-z0-9_]+\ [A-Za-z0-9_]+\ [1-9][0-9]*$ ]]; then
+    echo "FAIL $id $file:$line: no test named for it"
+    failed=$((failed + 1))
+  else
+    ids+=("$id")
+    note[$id]=$status
+  fi
+done < <(grep -v -e '^#' -e '^id' "$table")
+
+# RUN
+if [ ${#ids[@]} -gt 0 ]; then
+  printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$0" --one
+fi
+
+# REPORT
+for id in "${ids[@]}"; do
+  result=$(cat "build/mutants/$id/result" 2>/dev/null || echo "ERROR no result")
+  IFS=$'\t' read -r _ file line _ _ _ _ test _ <<<"$(row_of "$id")"
+  case ${result%% *} in
+    KILLED)
+      passed=$((passed + 1))
+      echo "KILLED $id $file:$line by $test: ${result#* }"
+      ;;
+    SURVIVED)
+      if [[ "${note[$id]}" == waived* ]]; then
+        passed=$((passed + 1))
+        echo "WAIVED $id $file:$line ${note[$id]#waived}"
+      else
+        failed=$((failed + 1))
+        echo "SURVIVED $id $file:$line against $test: ${result#* }"
+      fi
+      ;;
+    *)
+      failed=$((failed + 1))
+      echo "ERROR $id $file:$line: ${result#* }"
+      ;;
+  esac
+done
+
+echo "mutants waiting for their unit's own tests: $waiting"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
