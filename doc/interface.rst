@@ -314,6 +314,16 @@ oldest goes to the stash. When the stash is full too, its oldest entry is overwr
 header test or commit that writes an entry updates its age. An entry whose last update is
 ``HIST_FORGET`` ticks or more in the past is forgotten.
 
+Limits of duplicate discard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* At least one copy of every frame is accepted only while the two copies of a source's frames arrive
+  less than 64 sequence numbers apart. A copy that arrives later than that is behind the window and
+  is discarded, as the window rule says.
+* A corrupted copy whose damaged sequence number equals that of another frame from the same source
+  can hold a pending record that the other frame's intact twin relies on. When the corrupted copy
+  ends bad, that loss is counted as a pending-twin loss like any other.
+
 Twins that meet
 ~~~~~~~~~~~~~~~
 

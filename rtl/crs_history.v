@@ -2,9 +2,10 @@
 `include "crs_defs.vh"
 
 module crs_history #(
-    parameter ROWS  = 256,
+    parameter ROWS = 256,
     parameter ROW_W = 8,
-    parameter STASH = 8
+    parameter STASH = 8,
+    parameter MAP_LOG = 6  // window of 64 sequences, smaller only for the formal proof
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -34,7 +35,7 @@ module crs_history #(
   localparam WAY_W = 2;
   localparam MAC_W = 48;
   localparam SEQ_W = 16;
-  localparam MAP_W = 64;
+  localparam MAP_W = 1 << MAP_LOG;
   localparam TOP = MAP_W - 1;
   localparam DIR_W = `CRS_DIR_W;
   localparam STAMP_W = `CRS_STAMP_W;
@@ -85,14 +86,12 @@ module crs_history #(
   // STAGE 0 HASH
   // A request of kind NONE relocates the stash entry the stash offers, and
   // carries that entry's age stamp in the sequence field.
-  wire                  move_valid;
-  wire [   MAC_W-1:0]   move_mac;
-  wire [ STAMP_W-1:0]   move_age;
-  wire                  relocate = req_valid && !init_busy_reg &&
-      (req_kind == `CRS_HOPK_NONE) && move_valid;
-  wire                  issue = relocate ||
-      (req_valid && !init_busy_reg && (req_kind != `CRS_HOPK_NONE));
-  wire [   MAC_W-1:0]   issue_mac = relocate ? move_mac : req_mac;
+  wire move_valid;
+  wire [MAC_W-1:0] move_mac;
+  wire [STAMP_W-1:0] move_age;
+  wire relocate = req_valid && !init_busy_reg && (req_kind == `CRS_HOPK_NONE) && move_valid;
+  wire issue = relocate || (req_valid && !init_busy_reg && (req_kind != `CRS_HOPK_NONE));
+  wire [MAC_W-1:0] issue_mac = relocate ? move_mac : req_mac;
   wire [WAYS*ROW_W-1:0] issue_rows;
 
   generate
@@ -423,21 +422,21 @@ module crs_history #(
   // four live it displaces the oldest, but only one older than the entry it
   // moves, so the stash keeps the oldest entries and no two entries can keep
   // trading places.
-  wire s3_move = s3_kind_reg == `CRS_HOPK_NONE;
-  wire move_older = slot_key[pick_oldest] > {1'b1, s3_move_elapsed_reg};
-  wire move_fits = !pick_hit && stash_hit && (!pick_evict || move_older);
+  wire               s3_move = s3_kind_reg == `CRS_HOPK_NONE;
+  wire               move_older = slot_key[pick_oldest] > {1'b1, s3_move_elapsed_reg};
+  wire               move_fits = !pick_hit && stash_hit && (!pick_evict || move_older);
 
-  reg               s4_hit_reg;
-  reg               s4_move_reg;  // relocation has a slot for its entry
-  reg               s4_in_stash_reg;
-  reg               s4_evict_reg;
-  reg               s4_put_live_reg;
-  reg               s4_own_reg;
-  reg               s4_other_reg;
-  reg [  WAY_W-1:0] s4_way_reg;
-  reg [  ROW_W-1:0] s4_row_reg;
-  reg [STASH_W-1:0] s4_stash_index_reg;  // entry found, or place for the victim
-  reg [ENTRY_W-1:0] s4_entry_reg;
+  reg                s4_hit_reg;
+  reg                s4_move_reg;  // relocation has a slot for its entry
+  reg                s4_in_stash_reg;
+  reg                s4_evict_reg;
+  reg                s4_put_live_reg;
+  reg                s4_own_reg;
+  reg                s4_other_reg;
+  reg  [  WAY_W-1:0] s4_way_reg;
+  reg  [  ROW_W-1:0] s4_row_reg;
+  reg  [STASH_W-1:0] s4_stash_index_reg;  // entry found, or place for the victim
+  reg  [ENTRY_W-1:0] s4_entry_reg;
 
   always @(posedge clk) begin
     s4_hit_reg <= pick_hit || stash_hit;
@@ -459,19 +458,19 @@ module crs_history #(
   wire [SEQ_W-1:0] slide = distance - TOP[SEQ_W-1:0];
   wire [SEQ_W-1:0] top_base = s4_seq_reg - TOP[SEQ_W-1:0];
   wire             behind = s4_hit_reg && distance[SEQ_W-1];
-  wire             in_window = s4_hit_reg && (distance[SEQ_W-1:6] == 0);
-  wire [MAP_W-1:0] position = {{(MAP_W - 1) {1'b0}}, 1'b1} << distance[5:0];
+  wire             in_window = s4_hit_reg && (distance[SEQ_W-1:MAP_LOG] == 0);
+  wire [MAP_W-1:0] position = {{(MAP_W - 1) {1'b0}}, 1'b1} << distance[MAP_LOG-1:0];
 
   reg  [DIR_W-1:0] seen;
-  reg  [MAP_W-1:0] map_now                                                  [0:DIR_W-1];
-  reg  [MAP_W-1:0] map_slid                                                 [0:DIR_W-1];
+  reg  [MAP_W-1:0] map_now                                                          [0:DIR_W-1];
+  reg  [MAP_W-1:0] map_slid                                                         [0:DIR_W-1];
 
   always @(*) begin : b_window
     integer k;
     for (k = 0; k < DIR_W; k = k + 1) begin
       map_now[k] = s4_entry_reg[F_MAP+k*MAP_W+:MAP_W];
-      seen[k] = map_now[k][distance[5:0]];
-      map_slid[k] = (slide[SEQ_W-1:6] != 0) ? {MAP_W{1'b0}} : map_now[k] >> slide[5:0];
+      seen[k] = map_now[k][distance[MAP_LOG-1:0]];
+      map_slid[k] = (slide[SEQ_W-1:MAP_LOG] != 0) ? {MAP_W{1'b0}} : map_now[k] >> slide[MAP_LOG-1:0];
     end
   end
 

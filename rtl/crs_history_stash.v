@@ -19,10 +19,10 @@ module crs_history_stash #(
     output reg  [INDEX_W-1:0] put_index,   // free entry, else the oldest
     output reg                put_live,    // put_index holds a live entry
 
-    output reg                move_valid,  // an entry waits for relocation
-    output reg  [       47:0] move_mac,
-    output reg  [       15:0] move_age,
-    input  wire               claim,       // a relocation took the entry offered
+    output reg         move_valid,  // an entry waits for relocation
+    output reg  [47:0] move_mac,
+    output reg  [15:0] move_age,
+    input  wire        claim,       // a relocation took the entry offered
 
     input wire               write,
     input wire               write_valid,  // low frees the entry
@@ -35,9 +35,9 @@ module crs_history_stash #(
   reg [  STASH-1:0] valid_reg;
   reg [INDEX_W-1:0] move_index;
   reg [  STASH-1:0] tried_reg;  // relocated without success since the last tick
-  reg [ENTRY_W-1:0] entry_reg  [0:STASH-1];
+  reg [ENTRY_W-1:0] entry_reg                                                   [0:STASH-1];
 
-  reg [STAMP_W-1:0] elapsed    [0:STASH-1];
+  reg [STAMP_W-1:0] elapsed                                                     [0:STASH-1];
   reg [  STASH-1:0] stale;
   reg [  STASH-1:0] live;
   reg [STAMP_W-1:0] oldest_age;

@@ -4,10 +4,13 @@
 module crs_history_checker #(
     parameter int ROWS    = 256,
     parameter int ROW_W   = 8,
+    parameter int STASH   = 8,
     parameter int ENTRY_W = 273
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   tick,
+    input logic [           15:0] cfg_hist_forget,
     input logic                   init_done,
     input logic                   req_valid,
     input logic [`CRS_HOPK_W-1:0] req_kind,
@@ -26,7 +29,12 @@ module crs_history_checker #(
     input logic [      ROW_W-1:0] init_row,
     input logic                   slot_check,
     input logic [    4*ROW_W-1:0] slot_rows,
-    input logic [    ENTRY_W-1:0] slot_entry  [0:3],
+    input logic [    ENTRY_W-1:0] slot_entry     [      0:3],
+    input logic [            3:0] slot_hit,
+    input logic                   stash_hit,
+    input logic [      STASH-1:0] stash_live,
+    input logic [    ENTRY_W-1:0] stash_entry    [0:STASH-1],
+    input logic                   move,
     input logic                   write,
     input logic [            1:0] write_way,
     input logic [      ROW_W-1:0] write_row,
@@ -37,10 +45,14 @@ module crs_history_checker #(
 
   localparam int HIST_AT = `CRS_LK_HIST_AT;
   localparam int DIRS_AT = `CRS_LK_DIRS_AT;
+  localparam int F_MAC = 1;
+  localparam int AGE_W = 16;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   // REQUEST HISTORY
   logic test_at[1:HIST_AT];
   logic end_at[1:HIST_AT];
+  logic commit_at[1:HIST_AT];
   logic [`CRS_PORT_W-1:0] port_at[1:HIST_AT];
   logic [47:0] mac_at[1:HIST_AT];
   logic [15:0] seq_at[1:HIST_AT];
@@ -52,15 +64,18 @@ module crs_history_checker #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 1; i <= HIST_AT; i++) begin
-        test_at[i] <= 1'b0;
-        end_at[i]  <= 1'b0;
+        test_at[i]   <= 1'b0;
+        end_at[i]    <= 1'b0;
+        commit_at[i] <= 1'b0;
       end
     end else begin
-      test_at[1] <= test_now;
-      end_at[1]  <= end_now;
+      test_at[1]   <= test_now;
+      end_at[1]    <= end_now;
+      commit_at[1] <= req_valid && (req_kind == `CRS_HOPK_COMMIT);
       for (int i = 2; i <= HIST_AT; i++) begin
-        test_at[i] <= test_at[i-1];
-        end_at[i]  <= end_at[i-1];
+        test_at[i]   <= test_at[i-1];
+        end_at[i]    <= end_at[i-1];
+        commit_at[i] <= commit_at[i-1];
       end
     end
     port_at[1] <= req_port;
@@ -92,7 +107,7 @@ module crs_history_checker #(
       open_valid <= 2'b00;
     end else begin
       if (rsp_valid) begin
-        open_valid[answer_port] <= 1'b1;
+        open_valid[answer_port] <= (dirs_answered != '0) && !rsp_behind;
         open_mac[answer_port]   <= mac_at[HIST_AT];
         open_seq[answer_port]   <= seq_at[HIST_AT];
         open_dirs[answer_port]  <= rsp_behind ? '0 : taken;
@@ -114,6 +129,85 @@ module crs_history_checker #(
       if (sweep_write[w]) shadow[w][sweep_row] <= '0;
     end
     if (write) shadow[write_way][write_row] <= write_entry;
+  end
+
+  // WATCHED FRAME
+  // One source and sequence at a time is followed from its header tests to
+  // its good ends. A new one is picked at a header once nothing is pending
+  // for the last and 64 headers have passed without it. Knowledge is dropped
+  // when the entry may have aged out, at any stash overflow, and when an op on
+  // the source lies 16,384 or more from the watched sequence, where the window
+  // could wrap round past it.
+  logic watch_valid;
+  logic [47:0] watch_mac;
+  logic [15:0] watch_seq;
+  logic [HIST_AT:1] watch_at;
+  logic [`CRS_DIR_W-1:0] watch_taken[0:1];
+  logic [AGE_W-1:0] watch_taken_age[0:1];
+  logic [`CRS_DIR_W-1:0] committed;
+  logic [AGE_W-1:0] committed_age;
+  logic [6:0] watch_quiet;  // headers since the last on the watched frame
+
+  wire [15:0] watch_offset = req_seq - watch_seq;
+  wire watch_far = watch_valid && (test_now || end_now) && (req_mac == watch_mac) &&
+      (watch_offset + 16'd16384) >= 16'd32768;
+  wire watch_now = watch_valid && (test_now || end_now) && (req_mac == watch_mac) &&
+      (req_seq == watch_seq);
+  wire stage4_port = port_at[DIRS_AT][0];
+  wire committed_live = committed != '0 && committed_age < cfg_hist_forget;
+  wire watch_idle = (!committed_live || watch_quiet[6]) && watch_taken[0] == '0 &&
+      watch_taken[1] == '0 && watch_at == '0;
+  wire answer_watch = rsp_valid && watch_at[HIST_AT];
+  wire [`CRS_DIR_W-1:0] commit_dirs = (watch_taken_age[stage4_port] < cfg_hist_forget) ?
+      watch_taken[stage4_port] & ~req_dirs : '0;
+  wire [`CRS_DIR_W-1:0] twin_dirs = (watch_taken_age[!answer_port] < cfg_hist_forget) ?
+      watch_taken[!answer_port] : '0;
+
+  function automatic logic [AGE_W-1:0] aged(input logic [AGE_W-1:0] age);
+    return (tick && age != AGE_MAX) ? age + 1'b1 : age;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || watch_far || ev_stash_ovf) begin
+      watch_valid <= watch_valid && rst_n && !watch_far;
+      watch_quiet <= '0;
+      watch_at <= '0;
+      watch_taken[0] <= '0;
+      watch_taken[1] <= '0;
+      committed <= '0;
+      watch_taken_age[0] <= AGE_MAX;
+      watch_taken_age[1] <= AGE_MAX;
+      committed_age <= AGE_MAX;
+    end else begin
+      watch_at <= {watch_at[HIST_AT-1:1], watch_now};
+      if (watch_now) watch_quiet <= '0;
+      else if (test_now && !watch_quiet[6]) watch_quiet <= watch_quiet + 1'b1;
+      if (test_now && (!watch_valid || watch_idle)) begin
+        watch_quiet <= '0;
+        committed   <= '0;
+        watch_valid <= 1'b1;
+        watch_mac   <= req_mac;
+        watch_seq   <= req_seq;
+        watch_at[1] <= 1'b1;
+      end
+      watch_taken_age[0] <= aged(watch_taken_age[0]);
+      watch_taken_age[1] <= aged(watch_taken_age[1]);
+      committed_age <= aged(committed_age);
+      if (test_at[DIRS_AT] && watch_at[DIRS_AT]) watch_taken_age[stage4_port] <= tick ? 1 : 0;
+      if (rsp_valid) begin
+        watch_taken[answer_port] <= (watch_at[HIST_AT] && !rsp_behind) ?
+            dirs_answered & ~rsp_dup : '0;
+      end
+      if (end_at[DIRS_AT]) watch_taken[stage4_port] <= '0;
+      if (end_at[DIRS_AT] && watch_at[DIRS_AT] && commit_at[DIRS_AT] && commit_dirs != '0) begin
+        committed <= (committed_live ? committed : '0) | commit_dirs;
+        committed_age <= (committed_live && committed_age < watch_taken_age[stage4_port]) ? aged(
+            committed_age
+        ) : aged(
+            watch_taken_age[stage4_port]
+        );
+      end
+    end
   end
 
   // PROTOCOL
@@ -162,7 +256,44 @@ module crs_history_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && twin_open |-> (open_dirs[!answer_port] & taken) == '0);
 
+  // NO LOST UPDATE FOR THE WATCHED FRAME
+  // A copy answered now finds as duplicate every direction a good end has
+  // made final and every direction the other port's open copy took.
+  a_watch_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_watch && committed_live |-> (committed & ~rsp_dup) == '0);
+
+  a_watch_twin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_watch |-> (twin_dirs & ~rsp_dup) == '0);
+
+  // ONE COPY PER SOURCE
+  // Relocation and eviction move entries between the ways and the stash, and
+  // a source is never live in two places.
+  a_one_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_check |-> $onehot0(
+      {slot_hit, stash_hit}
+  ));
+
+  for (genvar i = 0; i < STASH; i++) begin : g_stash_a
+    for (genvar j = i + 1; j < STASH; j++) begin : g_stash_b
+      a_stash_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(stash_live[i] && stash_live[j] &&
+            stash_entry[i][F_MAC+:48] == stash_entry[j][F_MAC+:48]));
+    end
+  end
+
+  a_move_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) move |=> !ev_stash_ovf && !ev_twin_loss);
+
   // COVERAGE
+  c_watch_committed :
+  cover property (@(posedge clk) disable iff (!rst_n) answer_watch && committed_live);
+
+  c_move :
+  cover property (@(posedge clk) disable iff (!rst_n) move);
+
   c_twin_dup :
   cover property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && twin_open && (open_dirs[!answer_port] != '0));
@@ -181,32 +312,40 @@ endmodule
 bind crs_history crs_history_checker #(
     .ROWS   (ROWS),
     .ROW_W  (ROW_W),
+    .STASH  (STASH),
     .ENTRY_W(ENTRY_W)
 ) u_history_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .init_done   (init_done),
-    .req_valid   (req_valid),
-    .req_kind    (req_kind),
-    .req_port    (req_port),
-    .req_mac     (req_mac),
-    .req_seq     (req_seq),
-    .req_dirs    (req_dirs),
-    .rsp_valid   (rsp_valid),
-    .rsp_dup     (rsp_dup),
-    .rsp_behind  (rsp_behind),
-    .ev_behind   (ev_behind),
-    .ev_stash_ovf(ev_stash_ovf),
-    .ev_twin_loss(ev_twin_loss),
-    .init_busy   (init_busy_reg),
-    .init_row    (init_row_reg),
-    .slot_check  (s3_valid_reg),
-    .slot_rows   (s3_rows_reg),
-    .slot_entry  (slot_entry),
-    .write       (way_write),
-    .write_way   (s4_way_reg),
-    .write_row   (s4_row_reg),
-    .write_entry (entry_next),
-    .sweep_write (sweep_write),
-    .sweep_row   (sweep_row_reg)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tick           (tick),
+    .cfg_hist_forget(cfg_hist_forget),
+    .init_done      (init_done),
+    .req_valid      (req_valid),
+    .req_kind       (req_kind),
+    .req_port       (req_port),
+    .req_mac        (req_mac),
+    .req_seq        (req_seq),
+    .req_dirs       (req_dirs),
+    .rsp_valid      (rsp_valid),
+    .rsp_dup        (rsp_dup),
+    .rsp_behind     (rsp_behind),
+    .ev_behind      (ev_behind),
+    .ev_stash_ovf   (ev_stash_ovf),
+    .ev_twin_loss   (ev_twin_loss),
+    .init_busy      (init_busy_reg),
+    .init_row       (init_row_reg),
+    .slot_check     (s3_valid_reg),
+    .slot_rows      (s3_rows_reg),
+    .slot_entry     (slot_entry),
+    .slot_hit       (slot_hit),
+    .stash_hit      (stash_hit),
+    .stash_live     (u_stash.live),
+    .stash_entry    (u_stash.entry_reg),
+    .move           (move),
+    .write          (way_write),
+    .write_way      (s4_way_reg),
+    .write_row      (s4_row_reg),
+    .write_entry    (entry_next),
+    .sweep_write    (sweep_write),
+    .sweep_row      (sweep_row_reg)
 );

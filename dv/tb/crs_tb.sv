@@ -579,7 +579,7 @@ module crs_tb;
   localparam longint WALK_MAX = 300;
 
   longint reset_release;
-  longint ready_rise[4];
+  longint ready_rise    [4];
   longint init_seen;
   bit     walk_checked;
   longint first_status;
@@ -594,6 +594,8 @@ module crs_tb;
   task automatic check_walk();
     walk_checked = 1;
     while (cycle - reset_release < WALK_MAX + 2) @(posedge clk);
+    $display("init walk: tready rose %0d %0d %0d %0d cycles after reset, init_done read at %0d",
+             ready_rise[0], ready_rise[1], ready_rise[2], ready_rise[3], init_seen);
     for (int p = 0; p < 4; p++)
       if (ready_rise[p] < WALK_MIN || ready_rise[p] > WALK_MAX)
         fail($sformatf("input %0d tready rose %0d cycles after reset", p, ready_rise[p]));

@@ -417,10 +417,11 @@ module crs_tb_ring;
 
   // Waits until the sources and the ring are empty and nothing has moved for a while
   task automatic drain(int quiet = QUIET_CYCLES);
-    phase = "draining the sources and the ring";
-    do @(posedge clk); while (!sources_idle() || (ring_in && !u_ring.idle()));
-    phase = "waiting for the outputs";
-    do @(posedge clk); while (cycle - last_activity < longint'(quiet));
+    // A frame can be out on the ring for longer than the quiet time, so both must hold at once
+    phase = "draining the sources, the ring and the outputs";
+    do @(posedge clk);
+    while (!sources_idle() || (ring_in && !u_ring.idle()) ||
+           cycle - last_activity < longint'(quiet));
   endtask
 
   // FRAME FIELDS
