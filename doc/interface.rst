@@ -168,8 +168,8 @@ Ring frames with an HSR tag
   ring node.
 * Otherwise it is forwarded to the other ring port, unless DA is this node or a proxy.
 * It is delivered to the host if DA is this node or multicast.
-* It is delivered to the interlink if DA is a proxy, multicast, or a unicast address not known as a
-  ring node.
+* It is delivered to the interlink if DA is a proxy, multicast, or a unicast address other than our
+  own that is not known as a ring node.
 * A supervision frame is forwarded and delivered to the host, never to the interlink.
 * A frame whose NetId differs from ``NET_ID`` is not delivered to the host or the interlink, but is
   still forwarded. It is counted once (``RX_BAD_PATH``).
@@ -197,7 +197,7 @@ Host frames
 * SA must be this node's MAC, or the frame is dropped (``SA_DROP`` on the host).
 * DA equal to a proxy goes to the interlink only.
 * DA equal to a known ring node goes to A and B.
-* Multicast and unknown unicast go to A, B and the interlink.
+* Multicast and unknown unicast go to A, B and the interlink. Our own MAC counts as unknown here.
 * Host frames that go to the ring gain an HSR tag with this node's sequence number.
 
 Sequence numbers
@@ -225,7 +225,8 @@ Reboot interval
 Our sequence counters restart after reset. For ``REBOOT`` ticks after reset, frames this block
 originates (host frames, interlink frames and supervision frames) are kept off A and B, so that the
 other nodes have forgotten our old sequence numbers before we send new ones. ``STATUS.reboot_active``
-is high during the interval. A frame left with no output by it is counted ``REBOOT_DROP``. Frames
+is high during the interval. A write to ``REBOOT`` applies at once, so a value at or below the
+ticks already passed ends the interval. A frame left with no output by it is counted ``REBOOT_DROP``. Frames
 taking no ring port are unaffected, and no sequence number is taken for a frame kept off the ring.
 
 Classifier
@@ -339,8 +340,8 @@ Node table
 
 The node table holds up to 256 ring nodes, each with MAC, how it was learned (data or supervision),
 ports seen (A, B), last seen on A and on B, and A and B frame counts. A good tagged ring frame that
-is not removed as our own learns or refreshes its SA at its end and counts on its arrival port,
-duplicates included. A new node beyond 256 is refused and counted ``NODE_REFUSED``. A node not seen
+is neither removed as our own nor dropped by the mode learns or refreshes its SA at its end and
+counts on its arrival port, duplicates included. A new node beyond 256 is refused and counted ``NODE_REFUSED``. A node not seen
 for ``NODE_FORGET`` ticks is removed. A frame forwarded at most once stops where its two copies
 meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
 port only.

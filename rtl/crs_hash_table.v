@@ -72,9 +72,9 @@ module crs_hash_table #(
   assign init_done = !init_busy_reg;
 
   // STASH
-  reg  [STASH-1:0] stash_live_reg;
-  reg  [     47:0] stash_mac_reg                [0:STASH-1];
-  reg  [DATA_W-1:0] stash_data_reg               [0:STASH-1];
+  reg [ STASH-1:0] stash_live_reg;
+  reg [      47:0] stash_mac_reg  [0:STASH-1];
+  reg [DATA_W-1:0] stash_data_reg [0:STASH-1];
 
   genvar s;
   generate
@@ -87,10 +87,10 @@ module crs_hash_table #(
   // A relocation runs like an op issued in the free slot: ways read one cycle
   // later, decision and writes one cycle after that. It moves one stash entry,
   // chosen round robin, that is live, fresh and not pinned.
-  wire [  STASH-1:0] movable = stash_live_reg & stash_fresh & ~stash_keep;
-  reg  [STASH_W-1:0] move_next_reg;
-  reg  [STASH_W-1:0] move_pick;
-  reg  [STASH_W-1:0] move_probe;
+  wire [STASH-1:0] movable = stash_live_reg & stash_fresh & ~stash_keep;
+  reg [STASH_W-1:0] move_next_reg;
+  reg [STASH_W-1:0] move_pick;
+  reg [STASH_W-1:0] move_probe;
   integer step;
 
   always @(*) begin
@@ -127,14 +127,14 @@ module crs_hash_table #(
   // READ SOURCE
   // Lookups own the RAM read port, then relocation reads, then the write
   // buffer drain, and the sweep reads only when the buffer is empty.
-  wire             drain = (buf_count_reg != 0) && !lk_valid && !move_read_reg && !init_busy_reg;
+  wire drain = (buf_count_reg != 0) && !lk_valid && !move_read_reg && !init_busy_reg;
   wire sweep_read = !init_busy_reg && !lk_valid && !move_read_reg && (buf_count_reg == 0);
-  wire             read = lk_valid || move_read_reg || sweep_read;
-  wire [     47:0] read_mac = move_read_reg ? move_mac_reg : lk_mac;
-  reg  [ROW_W-1:0] sweep_row_reg;
-  reg  [     47:0] rd_mac_reg;
-  reg              rd_move_reg;
-  reg              rd_sweep_reg;
+  wire read = lk_valid || move_read_reg || sweep_read;
+  wire [47:0] read_mac = move_read_reg ? move_mac_reg : lk_mac;
+  reg [ROW_W-1:0] sweep_row_reg;
+  reg [47:0] rd_mac_reg;
+  reg rd_move_reg;
+  reg rd_sweep_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -151,16 +151,16 @@ module crs_hash_table #(
   end
 
   // WRITE BUFFER
-  reg  [  WAY_W-1:0] buf_way_reg   [0:BUF_DEPTH-1];
-  reg  [  ROW_W-1:0] buf_row_reg   [0:BUF_DEPTH-1];
-  reg  [ENTRY_W-1:0] buf_entry_reg [0:BUF_DEPTH-1];
-  reg                post_valid;
-  reg  [  WAY_W-1:0] post_way;
-  reg  [  ROW_W-1:0] post_row;
-  reg  [ENTRY_W-1:0] post_entry;
+  reg     [    WAY_W-1:0] buf_way_reg                                               [0:BUF_DEPTH-1];
+  reg     [    ROW_W-1:0] buf_row_reg                                               [0:BUF_DEPTH-1];
+  reg     [  ENTRY_W-1:0] buf_entry_reg                                             [0:BUF_DEPTH-1];
+  reg                     post_valid;
+  reg     [    WAY_W-1:0] post_way;
+  reg     [    ROW_W-1:0] post_row;
+  reg     [  ENTRY_W-1:0] post_entry;
 
-  wire [BUF_CNT_W-1:0] fill_index = drain ? buf_count_reg - 1'b1 : buf_count_reg;
-  integer i;
+  wire    [BUF_CNT_W-1:0] fill_index = drain ? buf_count_reg - 1'b1 : buf_count_reg;
+  integer                 i;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -275,13 +275,13 @@ module crs_hash_table #(
   // RESULT
   // A stale copy of the same MAC is reused first, so a MAC never holds two
   // slots. Ways come before the stash.
-  wire [   WAYS-1:0] way_pick = (|(way_free & way_same)) ? (way_free & way_same) : way_free;
+  wire [WAYS-1:0] way_pick = (|(way_free & way_same)) ? (way_free & way_same) : way_free;
   wire [  STASH-1:0] stash_pick = (|(stash_free & stash_same)) ? (stash_free & stash_same) :
       stash_free;
-  reg  [  WAY_W-1:0] hit_way;
-  reg  [  WAY_W-1:0] free_way;
-  reg  [STASH_W-1:0] hit_index;
-  reg  [STASH_W-1:0] free_index;
+  reg [WAY_W-1:0] hit_way;
+  reg [WAY_W-1:0] free_way;
+  reg [STASH_W-1:0] hit_index;
+  reg [STASH_W-1:0] free_index;
   integer way_index;
   integer stash_index;
 
@@ -316,13 +316,13 @@ module crs_hash_table #(
   // The entry goes to a free or stale candidate if there is one. Otherwise it
   // trades places with the live entry of one candidate, taken in turn, which
   // then waits in the stash. A pinned entry is never displaced.
-  reg  [WAY_W-1:0] swap_way_reg;
+  reg [WAY_W-1:0] swap_way_reg;
   wire             move_alive = rd_move_reg && movable[move_index_reg]
       && (stash_mac_reg[move_index_reg] == rd_mac_reg);
-  wire             move_swap = !way_any_free && !way_keep[swap_way_reg];
-  wire             move = move_alive && (way_any_free || move_swap);
+  wire move_swap = !way_any_free && !way_keep[swap_way_reg];
+  wire move = move_alive && (way_any_free || move_swap);
   wire [WAY_W-1:0] move_way = way_any_free ? free_way : swap_way_reg;
-  wire             move_drop = move && way_any_free && way_live[free_way];
+  wire move_drop = move && way_any_free && way_live[free_way];
 
   always @(posedge clk) begin
     if (!rst_n) swap_way_reg <= {WAY_W{1'b0}};
@@ -334,8 +334,8 @@ module crs_hash_table #(
   // while no op sits between its own read result and its write. Every op's
   // write is then either already merged into the sweep's view or ordered after
   // the invalidation, so the sweep never removes an entry that was refreshed.
-  reg  [  WAY_W-1:0] stale_way;
-  reg  [STASH_W-1:0] sweep_index_reg;
+  reg [WAY_W-1:0] stale_way;
+  reg [STASH_W-1:0] sweep_index_reg;
   integer stale_index;
 
   always @(*) begin

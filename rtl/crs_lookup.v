@@ -90,12 +90,12 @@ module crs_lookup (
   assign op_allow[`CRS_PORT_HOST] = 1'b1;
 
   crs_lookup_arb u_arb (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (init_done_reg),
-      .op_valid(op_valid),
-      .op_eof  (op_eof),
-      .op_allow(op_allow),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (init_done_reg),
+      .op_valid (op_valid),
+      .op_eof   (op_eof),
+      .op_allow (op_allow),
       .grant    (grant),
       .idle_slot(idle_slot)
   );

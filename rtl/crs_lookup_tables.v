@@ -135,27 +135,23 @@ module crs_lookup_tables (
 
   always @(*) begin
     for (way = 0; way < WAYS; way = way + 1) begin
-      node_fresh[way] = node_is_fresh(
-          node_way_data[way*NODE_DATA_W+:NODE_DATA_W], now, cfg_node_forget
-      );
-      proxy_fresh[way] = proxy_is_fresh(
-          proxy_way_data[way*PROXY_DATA_W+P_STAMP+:STAMP_W], now, cfg_proxy_forget
-      );
+      node_fresh[way] =
+          node_is_fresh(node_way_data[way*NODE_DATA_W+:NODE_DATA_W], now, cfg_node_forget);
+      proxy_fresh[way] =
+          proxy_is_fresh(proxy_way_data[way*PROXY_DATA_W+P_STAMP+:STAMP_W], now, cfg_proxy_forget);
       proxy_keep[way] = proxy_way_data[way*PROXY_DATA_W+P_PROV];
     end
     for (entry = 0; entry < STASH; entry = entry + 1) begin
-      node_stash_fresh[entry] = node_is_fresh(
-          node_stash_data[entry*NODE_DATA_W+:NODE_DATA_W], now, cfg_node_forget
-      );
+      node_stash_fresh[entry] =
+          node_is_fresh(node_stash_data[entry*NODE_DATA_W+:NODE_DATA_W], now, cfg_node_forget);
       proxy_stash_fresh[entry] = proxy_is_fresh(
-          proxy_stash_data[entry*PROXY_DATA_W+P_STAMP+:STAMP_W], now, cfg_proxy_forget
-      );
+          proxy_stash_data[entry*PROXY_DATA_W+P_STAMP+:STAMP_W], now, cfg_proxy_forget);
       proxy_stash_keep[entry] = proxy_stash_data[entry*PROXY_DATA_W+P_PROV];
     end
   end
 
   // Ops between their first read result and their write hold the sweeps off.
-  wire sweep_hold = lk2_valid || upd_valid;
+  wire                   sweep_hold = lk2_valid || upd_valid;
 
   // NODE TABLE
   wire                   node_init_done;
@@ -383,11 +379,11 @@ module crs_lookup_tables (
   always @(posedge clk) begin
     if (proxy_insert) begin
       pend_stash_reg <= proxy_wr_stash;
-      pend_way_reg  <= proxy_wr_way;
-      pend_row_reg  <= proxy_wr_row;
+      pend_way_reg   <= proxy_wr_way;
+      pend_row_reg   <= proxy_wr_row;
       pend_index_reg <= proxy_wr_index;
-      pend_mac_reg  <= proxy_wr_mac;
-      pend_data_reg <= proxy_wr_data;
+      pend_mac_reg   <= proxy_wr_mac;
+      pend_data_reg  <= proxy_wr_data;
     end
   end
 

@@ -12,11 +12,19 @@ module crs_lookup_checker (
     input logic [          `CRS_NPORTS-1:0] dec_mask,
     input logic [           `CRS_RSN_W-1:0] dec_reason,
     input logic                             hist_req_valid,
+    input logic [          `CRS_HOPK_W-1:0] hist_req_kind,
     input logic [           `CRS_DIR_W-1:0] hist_req_dirs,
     input logic [                      2:0] node_buf_count,
     input logic [                      2:0] proxy_buf_count,
     input logic [                      8:0] node_live,
-    input logic [                      9:0] proxy_live
+    input logic [                      9:0] proxy_live,
+    input logic [                      1:0] table_post_op,      // node, proxy: op write to a way
+    input logic [                      1:0] table_post_move,
+    input logic [                      1:0] table_post_sweep,
+    input logic [                      1:0] table_stash_op,     // op write to the stash
+    input logic [                      1:0] table_stash_sweep,
+    input logic [                      1:0] table_live_drop,
+    input logic [                      1:0] table_live_add
 );
 
   localparam int NPORTS = `CRS_NPORTS;
@@ -116,7 +124,27 @@ module crs_lookup_checker (
   assert property (hist_req_dirs != 0 |->
                    test_pipe_q[`CRS_LK_DIRS_AT-1] || end_pipe_q[`CRS_LK_DIRS_AT-1]);
 
+  // IDLE SLOTS
+  // An idle slot goes to the history as a NONE request and counts against the
+  // one-request-every-other-cycle rule.
+  a_history_every_other_cycle :
+  assert property (hist_req_valid |=> !hist_req_valid);
+
+  a_none_only_in_idle_slot :
+  assert property (hist_req_valid && hist_req_kind == `CRS_HOPK_NONE |-> issue == 0);
+
   // TABLES
+  for (genvar t = 0; t < 2; t++) begin : g_table
+    a_one_way_post :
+    assert property (int'(table_post_op[t]) + int'(table_post_move[t]) + int'(table_post_sweep[t]) <= 1);
+
+    a_one_stash_write :
+    assert property (int'(table_stash_op[t]) + int'(table_post_move[t]) + int'(table_stash_sweep[t]) <= 1);
+
+    a_live_one_change :
+    assert property (!(table_live_drop[t] && table_live_add[t]));
+  end
+
   a_node_buffer :
   assert property (int'(node_buf_count) <= BUF_DEPTH);
 
@@ -132,19 +160,38 @@ module crs_lookup_checker (
 endmodule
 
 bind crs_lookup crs_lookup_checker u_lookup_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .init_done      (init_done),
-    .op_valid       (op_valid),
-    .op_ready       (op_ready),
-    .op_data        (op_data),
-    .dec_valid      (dec_valid),
-    .dec_mask       (dec_data[`CRS_DEC_MASK]),
-    .dec_reason     (dec_data[`CRS_DEC_REASON]),
-    .hist_req_valid (hist_req_valid),
-    .hist_req_dirs  (hist_req_dirs),
-    .node_buf_count (u_tables.u_node_table.buf_count_reg),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .op_valid(op_valid),
+    .op_ready(op_ready),
+    .op_data(op_data),
+    .dec_valid(dec_valid),
+    .dec_mask(dec_data[`CRS_DEC_MASK]),
+    .dec_reason(dec_data[`CRS_DEC_REASON]),
+    .hist_req_valid(hist_req_valid),
+    .hist_req_kind(hist_req_kind),
+    .hist_req_dirs(hist_req_dirs),
+    .node_buf_count(u_tables.u_node_table.buf_count_reg),
     .proxy_buf_count(u_tables.u_proxy_table.buf_count_reg),
-    .node_live      (u_tables.node_live_reg),
-    .proxy_live     (u_tables.proxy_live_reg)
+    .node_live(u_tables.node_live_reg),
+    .proxy_live(u_tables.proxy_live_reg),
+    .table_post_op({
+      u_tables.u_proxy_table.wr_valid && !u_tables.u_proxy_table.wr_stash,
+      u_tables.u_node_table.wr_valid && !u_tables.u_node_table.wr_stash
+    }),
+    .table_post_move({u_tables.u_proxy_table.move, u_tables.u_node_table.move}),
+    .table_post_sweep({u_tables.u_proxy_table.sweep_kill, u_tables.u_node_table.sweep_kill}),
+    .table_stash_op({
+      u_tables.u_proxy_table.wr_valid && u_tables.u_proxy_table.wr_stash,
+      u_tables.u_node_table.wr_valid && u_tables.u_node_table.wr_stash
+    }),
+    .table_stash_sweep({u_tables.u_proxy_table.stash_kill, u_tables.u_node_table.stash_kill}),
+    .table_live_drop({
+      u_tables.proxy_drop || (u_tables.proxy_end && !u_tables.upd_good), u_tables.node_drop
+    }),
+    .table_live_add({
+      u_tables.proxy_insert && !u_tables.upd_proxy_reuse_reg,
+      u_tables.node_insert && !u_tables.upd_node_reuse_reg
+    })
 );

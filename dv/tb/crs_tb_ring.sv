@@ -47,60 +47,60 @@ module crs_tb_ring;
   always @(posedge clk) cycle <= cycle + 1;
 
   // PORT SIGNALS
-  logic [7:0] in_tdata [4];
-  logic       in_tvalid[4];
-  logic       in_tready[4];
-  logic       in_tlast [4];
-  logic       in_tuser [4];
-  logic [7:0] out_tdata [4];
-  logic       out_tvalid[4];
-  logic       out_tready[4];
-  logic       out_tlast [4];
-  logic       out_tuser [4];
+  logic [                 7:0] in_tdata       [4];
+  logic                        in_tvalid      [4];
+  logic                        in_tready      [4];
+  logic                        in_tlast       [4];
+  logic                        in_tuser       [4];
+  logic [                 7:0] out_tdata      [4];
+  logic                        out_tvalid     [4];
+  logic                        out_tready     [4];
+  logic                        out_tlast      [4];
+  logic                        out_tuser      [4];
 
-  logic [7:0] src_tdata [4];
-  logic       src_tvalid[4];
-  logic       src_tready[4];
-  logic       src_tlast [4];
-  logic       src_tuser [4];
-  logic       sink_tvalid[4];
-  logic       sink_tready[4];
+  logic [                 7:0] src_tdata      [4];
+  logic                        src_tvalid     [4];
+  logic                        src_tready     [4];
+  logic                        src_tlast      [4];
+  logic                        src_tuser      [4];
+  logic                        sink_tvalid    [4];
+  logic                        sink_tready    [4];
 
-  logic [7:0] ring_in_tdata [2];
-  logic       ring_in_tvalid[2];
-  logic       ring_in_tready[2];
-  logic       ring_in_tlast [2];
-  logic       ring_in_tuser [2];
-  logic       ring_out_tvalid[2];
-  logic       ring_out_tready[2];
+  logic [                 7:0] ring_in_tdata  [2];
+  logic                        ring_in_tvalid [2];
+  logic                        ring_in_tready [2];
+  logic                        ring_in_tlast  [2];
+  logic                        ring_in_tuser  [2];
+  logic                        ring_out_tvalid[2];
+  logic                        ring_out_tready[2];
 
   logic [`CRS_AXIL_ADDR_W-1:0] axil_awaddr;
-  logic [2:0] axil_awprot;
-  logic axil_awvalid;
-  logic axil_awready;
-  logic [31:0] axil_wdata;
-  logic [3:0] axil_wstrb;
-  logic axil_wvalid;
-  logic axil_wready;
-  logic [1:0] axil_bresp;
-  logic axil_bvalid;
-  logic axil_bready;
+  logic [                 2:0] axil_awprot;
+  logic                        axil_awvalid;
+  logic                        axil_awready;
+  logic [                31:0] axil_wdata;
+  logic [                 3:0] axil_wstrb;
+  logic                        axil_wvalid;
+  logic                        axil_wready;
+  logic [                 1:0] axil_bresp;
+  logic                        axil_bvalid;
+  logic                        axil_bready;
   logic [`CRS_AXIL_ADDR_W-1:0] axil_araddr;
-  logic [2:0] axil_arprot;
-  logic axil_arvalid;
-  logic axil_arready;
-  logic [31:0] axil_rdata;
-  logic [1:0] axil_rresp;
-  logic axil_rvalid;
-  logic axil_rready;
-  logic irq;
+  logic [                 2:0] axil_arprot;
+  logic                        axil_arvalid;
+  logic                        axil_arready;
+  logic [                31:0] axil_rdata;
+  logic [                 1:0] axil_rresp;
+  logic                        axil_rvalid;
+  logic                        axil_rready;
+  logic                        irq;
 
   // RING OR DIRECT DRIVE
   // The ring takes the ring outputs from reset on, so that it sees the reset
   // marker. Its inputs are switched in only after the direct sources have
   // delivered the frame that every input discards after reset.
-  bit ring_out;
-  bit ring_in;
+  bit                          ring_out;
+  bit                          ring_in;
 
   initial begin
     ring_out = 0;
@@ -294,8 +294,8 @@ module crs_tb_ring;
     longint end_cycle;
   } frame_t;
 
-  frame_t in_log    [4][$];
-  frame_t out_log   [4][$];
+  frame_t in_log    [4] [$];
+  frame_t out_log   [4] [$];
   bytes_t in_bytes  [4];
   bytes_t out_bytes [4];
   longint in_first  [4];
@@ -419,7 +419,8 @@ module crs_tb_ring;
   task automatic drain(int quiet = QUIET_CYCLES);
     // A frame can be out on the ring for longer than the quiet time, so both must hold at once
     phase = "draining the sources, the ring and the outputs";
-    do @(posedge clk);
+    do
+      @(posedge clk);
     while (!sources_idle() || (ring_in && !u_ring.idle()) ||
            cycle - last_activity < longint'(quiet));
   endtask
@@ -638,14 +639,28 @@ module crs_tb_ring;
     };
     for (int k = 0; k < 16; k++)
     if (names[k] != "-")
-      $display("COUNTER %-12s A %0d B %0d inter %0d host %0d", names[k], port_counter(0, k),
-               port_counter(1, k), port_counter(2, k), port_counter(3, k));
-    $display("COUNTER TX_FRAMES A %0d B %0d inter %0d host %0d", out_counter(0, 0), out_counter(1, 0),
-             out_counter(2, 0), out_counter(3, 0));
+      $display(
+          "COUNTER %-12s A %0d B %0d inter %0d host %0d",
+          names[k],
+          port_counter(
+              0, k
+          ),
+          port_counter(
+              1, k
+          ),
+          port_counter(
+              2, k
+          ),
+          port_counter(
+              3, k
+          )
+      );
+    $display("COUNTER TX_FRAMES A %0d B %0d inter %0d host %0d", out_counter(0, 0), out_counter(
+             1, 0), out_counter(2, 0), out_counter(3, 0));
     $display("COUNTER TX_ERR A %0d B %0d inter %0d host %0d", out_counter(0, 1), out_counter(1, 1),
              out_counter(2, 1), out_counter(3, 1));
-    $display("COUNTER DROP_NORMAL A %0d B %0d inter %0d host %0d", out_counter(0, 3),
-             out_counter(1, 3), out_counter(2, 3), out_counter(3, 3));
+    $display("COUNTER DROP_NORMAL A %0d B %0d inter %0d host %0d", out_counter(0, 3), out_counter(
+             1, 3), out_counter(2, 3), out_counter(3, 3));
     $display("COUNTER BEHIND %0d TWIN_LOSS %0d STASH_OVF %0d NODE_REFUSED %0d PROXY_REFUSED %0d",
              global_counter(0), global_counter(1), global_counter(2), global_counter(3),
              global_counter(4));
