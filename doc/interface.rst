@@ -206,7 +206,7 @@ Sequence numbers
 This node has one 16-bit sequence counter and each proxy has its own. Both start at 0 after reset.
 A frame takes the counter of its SA (a host frame this node's, an interlink frame its proxy's) and
 increments it only when its decision sends it to A or B. The same number goes to both ring ports.
-A new proxy's counter starts from the current value of this node's counter, so a relearned proxy
+A new proxy's counter starts from the value of this node's counter when the proxy's first frame is decided, so a relearned proxy
 never restarts behind the windows of other nodes.
 
 Mode
@@ -341,7 +341,7 @@ Node table
 The node table holds up to 256 ring nodes, each with MAC, how it was learned (data or supervision),
 ports seen (A, B), last seen on A and on B, and A and B frame counts. A good tagged ring frame that
 is neither removed as our own nor dropped by the mode learns or refreshes its SA at its end and
-counts on its arrival port, duplicates included. A new node beyond 256 is refused and counted ``NODE_REFUSED``. A node not seen
+counts on its arrival port, duplicates included. A new node beyond 256 is refused, and every refused learning attempt is counted ``NODE_REFUSED``. A node not seen
 for ``NODE_FORGET`` ticks is removed. A frame forwarded at most once stops where its two copies
 meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
 port only.
