@@ -374,6 +374,9 @@ output in their arrival order. The order of frames from different inputs is free
   part is released at the last word. A frame not admitted is dropped and counted
   (``DROP_EXPRESS``, ``DROP_NORMAL`` on that output) and still reaches its other outputs.
 * A frame that must be complete and ends with an error is dropped, not sent (``DROP_HELD_ERR``).
+* A frame longer than its class's maximum frame size is ended with an error at the last word of the
+  pages reserved for it, so it keeps at least the maximum frame size. A cut-through frame then
+  leaves truncated with ``tuser`` set, and a held frame is dropped.
 
 Egress editing
 --------------
@@ -428,6 +431,10 @@ The table is in drop-reason order: when several apply, the first is counted.
    * - runt (ends before byte 24)
      - dropped at the input, no decision
      - ``RX_RUNT``, input port
+   * - ring or interlink frame whose header finds the input's op queue full
+     - dropped at the input, no decision (this needs the lookup to leave the port's ops waiting for
+       about a frame time, which the arbitration rules do not allow)
+     - ``RX_TRUNC``, input port
    * - first frame after reset
      - discarded at the input
      - ``RX_TRUNC``, input port

@@ -52,8 +52,10 @@ module crs_hash_table #(
   localparam E_LIVE = ENTRY_W - 1;
   localparam integer ROW_LAST = ROWS - 1;
   localparam [ROW_W-1:0] LAST_ROW = ROW_LAST[ROW_W-1:0];
-  localparam integer SWEEP_ROOM = BUF_DEPTH - 3;
-  localparam [BUF_CNT_W-1:0] SWEEP_LIMIT = SWEEP_ROOM[BUF_CNT_W-1:0];
+  // Relocation and the sweep post only while the buffer keeps room for the
+  // two ops that may still post after them, so they never hold an op back.
+  localparam integer BACKGROUND_ROOM = BUF_DEPTH - 3;
+  localparam [BUF_CNT_W-1:0] BACKGROUND_LIMIT = BACKGROUND_ROOM[BUF_CNT_W-1:0];
 
   // INIT WALK
   reg             init_busy_reg;
@@ -101,11 +103,11 @@ module crs_hash_table #(
     end
   end
 
-  reg  [BUF_CNT_W-1:0] buf_count_reg;
-  wire                 move_start = relocate_slot && (|movable) && wr_room && !init_busy_reg;
-  reg                  move_read_reg;
-  reg  [  STASH_W-1:0] move_index_reg;
-  reg  [         47:0] move_mac_reg;
+  reg [BUF_CNT_W-1:0] buf_count_reg;
+  wire move_start = relocate_slot && (|movable) && (buf_count_reg <= BACKGROUND_LIMIT) && !init_busy_reg;
+  reg move_read_reg;
+  reg [STASH_W-1:0] move_index_reg;
+  reg [47:0] move_mac_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,7 +347,7 @@ module crs_hash_table #(
     end
   end
 
-  wire sweep_open = !sweep_hold && (buf_count_reg <= SWEEP_LIMIT);
+  wire sweep_open = !sweep_hold && (buf_count_reg <= BACKGROUND_LIMIT);
   wire sweep_kill = rd_sweep_reg && (|way_stale) && sweep_open;
   wire stash_sweep = !init_busy_reg && !sweep_hold && !rd_move_reg && !sweep_kill;
   wire stash_kill = stash_sweep && stash_stale[sweep_index_reg];

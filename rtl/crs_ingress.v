@@ -141,7 +141,7 @@ module crs_ingress #(
   wire header_next = !flush_reg && (count_reg == LAST_HEADER_BYTE);
   wire host_stall = buf_full || (header_next && !header_room);
 
-  assign s_tready = started_reg && !(HOST && host_stall);
+  assign s_tready = rst_n && started_reg && !(HOST && host_stall);
 
   // BEAT CLASSES
   wire beat = s_tvalid && s_tready;

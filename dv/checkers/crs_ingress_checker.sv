@@ -45,6 +45,10 @@ module crs_ingress_checker #(
   endclocking
   default disable iff (!rst_n);
 
+  // Nothing is taken while the logic behind the input is in reset.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_tready);
+
   // TRACKING STATE
   logic        init_seen_q;
   logic        eof_next_q;  // kind of the next op to issue
