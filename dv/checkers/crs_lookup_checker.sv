@@ -24,7 +24,8 @@ module crs_lookup_checker (
     input logic [                      1:0] table_stash_op,     // op write to the stash
     input logic [                      1:0] table_stash_sweep,
     input logic [                      1:0] table_live_drop,
-    input logic [                      1:0] table_live_add
+    input logic [                      1:0] table_live_add,
+    input logic                             proxy_drop_twice    // end removal and sweep together
 );
 
   localparam int NPORTS = `CRS_NPORTS;
@@ -134,6 +135,9 @@ module crs_lookup_checker (
   assert property (hist_req_valid && hist_req_kind == `CRS_HOPK_NONE |-> issue == 0);
 
   // TABLES
+  a_proxy_one_drop :
+  assert property (!proxy_drop_twice);
+
   for (genvar t = 0; t < 2; t++) begin : g_table
     a_one_way_post :
     assert property (int'(table_post_op[t]) + int'(table_post_move[t]) + int'(table_post_sweep[t]) <= 1);
@@ -193,5 +197,6 @@ bind crs_lookup crs_lookup_checker u_lookup_checker (
     .table_live_add({
       u_tables.proxy_insert && !u_tables.upd_proxy_reuse_reg,
       u_tables.node_insert && !u_tables.upd_node_reuse_reg
-    })
+    }),
+    .proxy_drop_twice(u_tables.proxy_drop && u_tables.proxy_end && !u_tables.upd_good)
 );
