@@ -42,8 +42,8 @@ Units
      - ``crs_history``
      - duplicate discard over three bitmaps, pending records
    * - Node and proxy tables
-     - ``crs_node_table``
-     - ring nodes and proxies, learning, proxy sequence counters
+     - ``crs_lookup_tables``, ``crs_hash_table``, ``crs_hash_mac``
+     - ring nodes and proxies, learning, proxy sequence counters, stash, relocation, sweep
    * - Crossbar
      - ``crs_xbar``
      - Latin-square calendar, registered outputs
@@ -107,6 +107,19 @@ four-entry buffer that every lookup searches, and drain into the RAMs in cycles 
 learning write takes effect three cycles after issue whatever the RAM is doing. Ops that post writes
 are held back while a buffer has fewer than two free entries. A provisional proxy is recorded per
 interlink frame and confirmed or removed by that frame's end op.
+
+An issue slot in which no op is granted still counts as an issue, so ops and these idle slots keep
+one parity and the history sees at most one request every other cycle. Each idle slot goes to the
+history as a ``CRS_HOPK_NONE`` request and to the node and proxy tables as a relocation slot. Both
+tables have an 8-entry stash in flops that every lookup searches beside the ways. An insert takes a
+free or stale candidate first (lowest way first), then a stash entry, and is refused only when both
+are full. A relocation moves one stash entry per idle slot into a free or stale candidate, or swaps
+it with the live entry of one candidate way, which then waits in the stash. That is one cuckoo step
+and never a loop. The sweep reads a row only in a RAM cycle with no lookup and no relocation, and
+posts a removal only when no op sits between its read and its write, so it never overwrites an
+update in flight. Relocation and the sweep start only while the write buffer holds at most one
+entry, so they never take the room that learning ops wait for. A provisional proxy is never moved,
+displaced or swept.
 
 History pipeline
 ----------------

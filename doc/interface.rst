@@ -184,8 +184,9 @@ and are counted (``RX_UNTAGGED``). Removal by SA applies to them too.
 Interlink frames
 ~~~~~~~~~~~~~~~~
 
-* SA is learned as a proxy. A frame whose SA cannot be learned, because the proxy table holds its
-  512 entries, is dropped (``SA_DROP`` on the interlink, ``PROXY_REFUSED``).
+* SA is learned as a proxy. A frame whose SA cannot be learned is dropped (``SA_DROP`` on the
+  interlink, ``PROXY_REFUSED``). An SA cannot be learned when the proxy table holds its 512 live
+  entries, or when its four candidate slots and the 8-entry stash are all taken by live entries.
 * DA equal to this node goes to the host only.
 * DA equal to a proxy is local traffic and is dropped (``LOCAL_DROP``).
 * Anything else gains an HSR tag with the proxy's sequence number and goes to A and B. A multicast
@@ -341,7 +342,8 @@ Node table
 The node table holds up to 256 ring nodes, each with MAC, how it was learned (data or supervision),
 ports seen (A, B), last seen on A and on B, and A and B frame counts. A good tagged ring frame that
 is neither removed as our own nor dropped by the mode learns or refreshes its SA at its end and
-counts on its arrival port, duplicates included. A new node beyond 256 is refused, and every refused learning attempt is counted ``NODE_REFUSED``. A node not seen
+counts on its arrival port, duplicates included. A new node is refused when the table holds 256 live nodes, or when its four candidate slots and the
+8-entry stash are all taken, and every refused learning attempt is counted ``NODE_REFUSED``. A node not seen
 for ``NODE_FORGET`` ticks is removed. A frame forwarded at most once stops where its two copies
 meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
 port only.
