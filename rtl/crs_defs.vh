@@ -109,6 +109,28 @@
 `define CRS_BUF_WORDS 4096
 `define CRS_QUOTA_W 9
 
+// EGRESS BUFFER WORD
+// Bits 38:36 of a buffer word are written zero. The descriptor fields sit at the bottom
+// of the stored descriptor, so the same ranges index the field group the writer holds.
+`define CRS_BUF_ADDR_W 12  // page and word offset
+`define CRS_BUF_WORD_W 39
+`define CRS_BUF_USED_W 36
+`define CRS_BUF_FRAME_WORDS_W 9  // words of one frame, descriptor included
+`define CRS_BW_DATA 31:0  // data word, byte 0 in bits 31:24
+`define CRS_BW_LAST 32
+`define CRS_BW_COUNT 34:33  // valid bytes minus one, last word only
+`define CRS_BW_ERR 35  // last word only
+`define CRS_BD_SEQ 15:0  // stored descriptor, word 0 of the first page
+`define CRS_BD_HOLD 16
+`define CRS_BD_VLAN 17
+`define CRS_BD_TAGGED 18
+`define CRS_BD_SRC 20:19
+`define CRS_BD_EXPRESS 21
+`define CRS_BD_FIELDS_W 22
+`define CRS_BD_LEN 33:22  // stored length when held, else predicted length
+`define CRS_BD_ERR 34
+`define CRS_BD_HELD 35
+
 // CALENDAR
 `define CRS_PHASE_W 2
 

@@ -31,8 +31,11 @@ module crs_egress_queue #(
   localparam integer PAGE_W = `CRS_PAGE_W;
   localparam integer LEN_W = `CRS_LEN_W;
   localparam integer QUOTA_W = `CRS_QUOTA_W;
-  localparam integer WORD_W = 39;
-  localparam integer ADDR_W = 12;
+  localparam integer WORD_W = `CRS_BUF_WORD_W;
+  localparam integer ADDR_W = `CRS_BUF_ADDR_W;
+  localparam integer WORDS_W = `CRS_BUF_FRAME_WORDS_W;
+  localparam integer DESC_W = `CRS_BD_FIELDS_W;
+  localparam integer CTXS = `CRS_NPORTS;
   localparam integer FIFO_DEPTH = 4;
 
   // The queue finds its free buffer cycles from in_valid, so the calendar phase is only
@@ -48,9 +51,9 @@ module crs_egress_queue #(
   wire                    admit_ok_normal;
   wire                    admit;
   wire                    admit_express;
+  wire                    admit_last;
   wire                    alloc;
   wire                    alloc_express;
-  wire                    alloc_link;
   wire [      PAGE_W-1:0] alloc_link_page;
   wire [      PAGE_W-1:0] free_head;
   wire                    spare_return;
@@ -95,9 +98,9 @@ module crs_egress_queue #(
       .admit_ok_normal     (admit_ok_normal),
       .admit               (admit),
       .admit_express       (admit_express),
+      .admit_last          (admit_last),
       .alloc               (alloc),
       .alloc_express       (alloc_express),
-      .alloc_link          (alloc_link),
       .alloc_link_page     (alloc_link_page),
       .free_head           (free_head),
       .spare_return        (spare_return),
@@ -127,23 +130,23 @@ module crs_egress_queue #(
   );
 
   // WRITER
-  wire                wr_word;
-  wire                wr_desc;
-  wire [  ADDR_W-1:0] wr_addr;
-  wire [  WORD_W-1:0] wr_data;
-  wire [         3:0] ctx_valid;
-  wire [4*PAGE_W-1:0] ctx_first_page;
-  wire [         3:0] ctx_done;
-  wire [     4*9-1:0] ctx_words;
-  wire [ 4*LEN_W-1:0] ctx_len;
-  wire [         3:0] ctx_err;
-  wire [         3:0] ctx_held;
-  wire [ 4*LEN_W-1:0] ctx_plen;
-  wire [    4*22-1:0] ctx_desc;
-  wire [         3:0] pend_valid;
-  wire [4*PAGE_W-1:0] pend_page;
-  wire                drop_express;
-  wire                drop_normal;
+  wire                    wr_word;
+  wire                    wr_desc;
+  wire [      ADDR_W-1:0] wr_addr;
+  wire [      WORD_W-1:0] wr_data;
+  wire [        CTXS-1:0] ctx_valid;
+  wire [ CTXS*PAGE_W-1:0] ctx_first_page;
+  wire [        CTXS-1:0] ctx_done;
+  wire [CTXS*WORDS_W-1:0] ctx_words;
+  wire [  CTXS*LEN_W-1:0] ctx_len;
+  wire [        CTXS-1:0] ctx_err;
+  wire [        CTXS-1:0] ctx_held;
+  wire [  CTXS*LEN_W-1:0] ctx_plen;
+  wire [ CTXS*DESC_W-1:0] ctx_desc;
+  wire [        CTXS-1:0] pend_valid;
+  wire [ CTXS*PAGE_W-1:0] pend_page;
+  wire                    drop_express;
+  wire                    drop_normal;
 
   crs_egress_queue_writer #(
       .PORT(PORT)
@@ -159,9 +162,9 @@ module crs_egress_queue #(
       .admit_ok_normal     (admit_ok_normal),
       .admit               (admit),
       .admit_express       (admit_express),
+      .admit_last          (admit_last),
       .alloc               (alloc),
       .alloc_express       (alloc_express),
-      .alloc_link          (alloc_link),
       .alloc_link_page     (alloc_link_page),
       .free_head           (free_head),
       .spare_return        (spare_return),

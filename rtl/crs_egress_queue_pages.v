@@ -17,9 +17,9 @@ module crs_egress_queue_pages (
     output wire                    admit_ok_normal,
     input  wire                    admit,
     input  wire                    admit_express,
+    input  wire                    admit_last,
     input  wire                    alloc,
     input  wire                    alloc_express,
-    input  wire                    alloc_link,
     input  wire [ `CRS_PAGE_W-1:0] alloc_link_page,
     output wire [ `CRS_PAGE_W-1:0] free_head,
     input  wire                    spare_return,
@@ -108,9 +108,17 @@ module crs_egress_queue_pages (
                            ({3'b000, free_count_reg} >= normal_pool);
 
   // FREE LIST
-  wire    [COUNT_W-1:0] free_after_pop = free_count_reg - {{(COUNT_W - 1) {1'b0}}, alloc};
-  wire                  free_empty_after_pop = (free_after_pop == {COUNT_W{1'b0}});
-  integer               page;
+  // An admission takes the free head as a first page and alloc takes it as a further page.
+  // The free, used and reserved counts are prepared with and without the admission and
+  // admit selects between them last, so the admission check does not run through the adders.
+  wire take = admit || alloc;
+  wire [COUNT_W-1:0] push_add = push ? push_count : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] free_kept = free_count_reg + push_add - {{(COUNT_W - 1) {1'b0}}, alloc};
+  wire [COUNT_W-1:0] free_admitted = free_kept - 1'b1;
+  wire free_last = (free_count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  wire free_none = (free_count_reg == {COUNT_W{1'b0}});
+  wire free_empty_after_pop = take ? free_last : free_none;
+  integer page;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,7 +129,7 @@ module crs_egress_queue_pages (
       free_tail_reg  <= {PAGE_W{1'b1}};
       free_count_reg <= ALL_PAGES;
     end else begin
-      if (alloc && alloc_link) begin
+      if (alloc) begin
         link_reg[alloc_link_page] <= free_head_reg;
       end
 
@@ -130,16 +138,16 @@ module crs_egress_queue_pages (
           free_head_reg <= push_first;
         end else begin
           link_reg[free_tail_reg] <= push_first;
-          if (alloc) begin
+          if (take) begin
             free_head_reg <= link_reg[free_head_reg];
           end
         end
         free_tail_reg <= push_last;
-      end else if (alloc) begin
+      end else if (take) begin
         free_head_reg <= link_reg[free_head_reg];
       end
 
-      free_count_reg <= free_after_pop + (push ? push_count : {COUNT_W{1'b0}});
+      free_count_reg <= admit ? free_admitted : free_kept;
     end
   end
 
@@ -151,15 +159,22 @@ module crs_egress_queue_pages (
   wire [COUNT_W-1:0] used_normal_add = {{(COUNT_W - 1) {1'b0}}, alloc && !alloc_express};
   wire [COUNT_W-1:0] used_express_sub = (push && push_express) ? push_count : {COUNT_W{1'b0}};
   wire [COUNT_W-1:0] used_normal_sub = (push && !push_express) ? push_count : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] used_express_kept = used_express_reg + used_express_add - used_express_sub;
+  wire [COUNT_W-1:0] used_normal_kept = used_normal_reg + used_normal_add - used_normal_sub;
 
-  wire [RESV_W-1:0] resv_express_add = (admit && admit_express) ? {1'b0, need_express_reg} :
-                                                                   {RESV_W{1'b0}};
-  wire [RESV_W-1:0] resv_normal_add = (admit && !admit_express) ? {1'b0, need_normal_reg} :
-                                                                   {RESV_W{1'b0}};
   wire [RESV_W-1:0] resv_express_sub = {{(RESV_W - 1) {1'b0}}, alloc && alloc_express} +
       ((spare_return && spare_return_express) ? {1'b0, spare_return_count} : {RESV_W{1'b0}});
   wire [RESV_W-1:0] resv_normal_sub = {{(RESV_W - 1) {1'b0}}, alloc && !alloc_express} +
       ((spare_return && !spare_return_express) ? {1'b0, spare_return_count} : {RESV_W{1'b0}});
+  wire [RESV_W-1:0] resv_express_kept = reserved_express_reg - resv_express_sub;
+  wire [RESV_W-1:0] resv_normal_kept = reserved_normal_reg - resv_normal_sub;
+
+  // An admitted frame reserves one maximum frame and takes its first page from it at once.
+  // A frame that ends on its first word hands the rest straight back.
+  wire [RESV_W-1:0] resv_express_admitted = resv_express_kept + {1'b0, need_express_reg} - 1'b1;
+  wire [RESV_W-1:0] resv_normal_admitted = resv_normal_kept + {1'b0, need_normal_reg} - 1'b1;
+  wire admit_to_express = admit && admit_express;
+  wire admit_to_normal = admit && !admit_express;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,10 +183,12 @@ module crs_egress_queue_pages (
       reserved_express_reg <= {RESV_W{1'b0}};
       reserved_normal_reg  <= {RESV_W{1'b0}};
     end else begin
-      used_express_reg     <= used_express_reg + used_express_add - used_express_sub;
-      used_normal_reg      <= used_normal_reg + used_normal_add - used_normal_sub;
-      reserved_express_reg <= reserved_express_reg + resv_express_add - resv_express_sub;
-      reserved_normal_reg  <= reserved_normal_reg + resv_normal_add - resv_normal_sub;
+      used_express_reg <= admit_to_express ? used_express_kept + 1'b1 : used_express_kept;
+      used_normal_reg <= admit_to_normal ? used_normal_kept + 1'b1 : used_normal_kept;
+      reserved_express_reg <= (admit_to_express && !admit_last) ? resv_express_admitted :
+                                                                  resv_express_kept;
+      reserved_normal_reg <= (admit_to_normal && !admit_last) ? resv_normal_admitted :
+                                                                resv_normal_kept;
     end
   end
 

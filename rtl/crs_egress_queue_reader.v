@@ -17,17 +17,17 @@ module crs_egress_queue_reader #(
     output reg                    dequeue_express,
 
     // WRITER CONTEXTS
-    input wire [            4-1:0] ctx_valid,
-    input wire [4*`CRS_PAGE_W-1:0] ctx_first_page,
-    input wire [            4-1:0] ctx_done,
-    input wire [          4*9-1:0] ctx_words,
-    input wire [ 4*`CRS_LEN_W-1:0] ctx_len,
-    input wire [            4-1:0] ctx_err,
-    input wire [            4-1:0] ctx_held,
-    input wire [ 4*`CRS_LEN_W-1:0] ctx_plen,
-    input wire [         4*22-1:0] ctx_desc,
-    input wire [            4-1:0] pend_valid,
-    input wire [4*`CRS_PAGE_W-1:0] pend_page,
+    input wire [                       `CRS_NPORTS-1:0] ctx_valid,
+    input wire [           `CRS_NPORTS*`CRS_PAGE_W-1:0] ctx_first_page,
+    input wire [                       `CRS_NPORTS-1:0] ctx_done,
+    input wire [`CRS_NPORTS*`CRS_BUF_FRAME_WORDS_W-1:0] ctx_words,
+    input wire [            `CRS_NPORTS*`CRS_LEN_W-1:0] ctx_len,
+    input wire [                       `CRS_NPORTS-1:0] ctx_err,
+    input wire [                       `CRS_NPORTS-1:0] ctx_held,
+    input wire [            `CRS_NPORTS*`CRS_LEN_W-1:0] ctx_plen,
+    input wire [      `CRS_NPORTS*`CRS_BD_FIELDS_W-1:0] ctx_desc,
+    input wire [                       `CRS_NPORTS-1:0] pend_valid,
+    input wire [           `CRS_NPORTS*`CRS_PAGE_W-1:0] pend_page,
 
     // PAGE LINKS AND RETURNS
     output wire [`CRS_PAGE_W-1:0] link_addr,
@@ -39,14 +39,14 @@ module crs_egress_queue_reader #(
     output reg  [  `CRS_PAGE_W:0] push_count,
 
     // BUFFER READ PORT
-    output reg         rd_req,
-    output reg  [11:0] rd_addr,
-    input  wire        rd_grant,
-    input  wire [38:0] rdata,
+    output reg                        rd_req,
+    output reg  [`CRS_BUF_ADDR_W-1:0] rd_addr,
+    input  wire                       rd_grant,
+    input  wire [`CRS_BUF_WORD_W-1:0] rdata,
 
     // EDITOR SIDE
     output wire                 out_valid,
-    output wire [`CRS_QW_W-1:0] out_data,
+    output reg  [`CRS_QW_W-1:0] out_data,
     input  wire                 out_pop,
 
     output reg drop_held_err
@@ -55,19 +55,14 @@ module crs_egress_queue_reader #(
   localparam integer PAGE_W = `CRS_PAGE_W;
   localparam integer COUNT_W = `CRS_PAGE_W + 1;
   localparam integer LEN_W = `CRS_LEN_W;
-  localparam integer WORDS_W = 9;
-  localparam integer DESC_W = 22;
+  localparam integer WORDS_W = `CRS_BUF_FRAME_WORDS_W;
+  localparam integer DESC_W = `CRS_BD_FIELDS_W;
+  localparam integer USED_W = `CRS_BUF_USED_W;
+  localparam integer OFFSET_W = `CRS_BUF_ADDR_W - `CRS_PAGE_W;
   localparam integer CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam [31:0] FIFO_DEPTH_INT = FIFO_DEPTH;
   localparam [CREDIT_W-1:0] CREDITS = FIFO_DEPTH_INT[CREDIT_W-1:0];
   localparam integer RING_EGRESS = (PORT == 0 || PORT == 1) ? 1 : 0;
-
-  // STORED WORD FIELDS
-  localparam integer SW_LAST = 32;
-  localparam integer SW_ERR = 35;
-  localparam integer SD_HELD = 35;
-  localparam integer SD_ERR = 34;
-  localparam integer SD_HOLD = 16;
 
   // READER STATES
   localparam [1:0] R_IDLE = 2'd0;
@@ -130,9 +125,12 @@ module crs_egress_queue_reader #(
   wire hit_err = ctx_err[head_ctx];
 
   // Stored descriptor as returned by the buffer.
-  wire ret_held = rdata[SD_HELD];
-  wire ret_err = rdata[SD_ERR];
-  wire [LEN_W-1:0] ret_length = rdata[DESC_W+:LEN_W];
+  /* verilator lint_off UNUSEDSIGNAL */  // written zero
+  wire [`CRS_BUF_WORD_W-USED_W-1:0] unused_rdata = rdata[`CRS_BUF_WORD_W-1:USED_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ret_held = rdata[`CRS_BD_HELD];
+  wire ret_err = rdata[`CRS_BD_ERR];
+  wire [LEN_W-1:0] ret_length = rdata[`CRS_BD_LEN];
   wire [DESC_W-1:0] ret_desc = rdata[DESC_W-1:0];
 
   // FRAME START
@@ -156,7 +154,7 @@ module crs_egress_queue_reader #(
   end
 
   wire start_predicted = (RING_EGRESS != 0) && !start_held &&
-      (start_desc[DESC_W-2:DESC_W-3] == `CRS_PORT_INTER) && (start_length != {LEN_W{1'b0}});
+      (start_desc[`CRS_BD_SRC] == `CRS_PORT_INTER) && (start_length != {LEN_W{1'b0}});
   wire [LEN_W-1:0] start_plen_out = (start_held || start_predicted) ? start_length : {LEN_W{1'b0}};
   /* verilator lint_off UNUSEDSIGNAL */  // low bits fall out of the divide by 64
   wire [LEN_W:0] start_pages_sum = {1'b0, start_length} + 13'd67;
@@ -170,20 +168,20 @@ module crs_egress_queue_reader #(
   wire start_drop = start_frame && start_held && start_err;
 
   // DATA READS
-  wire [3:0] offset = word_reg[3:0];
-  wire [PAGE_W-1:0] read_page = (offset == 4'd0) ? link_data : page_reg;
+  wire [OFFSET_W-1:0] offset = word_reg[OFFSET_W-1:0];
+  wire [PAGE_W-1:0] read_page = (offset == {OFFSET_W{1'b0}}) ? link_data : page_reg;
   wire written = !tracked_reg || (word_reg <= ctx_words[ctx_reg*WORDS_W+:WORDS_W]);
   wire data_request = (state_reg == R_DATA) && !stage1_reg && !stage2_reg &&
       (credit_reg != {CREDIT_W{1'b0}}) && written;
   wire data_grant = data_request && rd_grant;
   wire data_return = stage2_reg && !stage2_desc_reg;
-  wire return_last = data_return && rdata[SW_LAST];
+  wire return_last = data_return && rdata[`CRS_BW_LAST];
 
   assign link_addr = page_reg;
 
   always @(*) begin
     rd_req = desc_request || data_request;
-    rd_addr = desc_request ? {head_page, 4'd0} : {read_page, offset};
+    rd_addr = desc_request ? {head_page, {OFFSET_W{1'b0}}} : {read_page, offset};
     dequeue = start_from_ctx || (desc_request && rd_grant);
     dequeue_express = pick_express;
   end
@@ -191,8 +189,8 @@ module crs_egress_queue_reader #(
   // FRAME END
   wire [WORDS_W-1:0] last_index = word_reg - 1'b1;
   wire [LEN_W-1:0] actual_len = {1'b0, last_index - 1'b1, 2'b00} +
-      {{(LEN_W - 2) {1'b0}}, rdata[34:33]} + 1'b1;
-  wire resend_now = return_last && keep_reg && !rdata[SW_ERR] && (actual_len > plen_reg);
+      {{(LEN_W - 2) {1'b0}}, rdata[`CRS_BW_COUNT]} + 1'b1;
+  wire resend_now = return_last && keep_reg && !rdata[`CRS_BW_ERR] && (actual_len > plen_reg);
 
   // PAGE RETURNS
   assign push_express = express_reg;
@@ -204,7 +202,7 @@ module crs_egress_queue_reader #(
     push_count = {{(COUNT_W - 1) {1'b0}}, 1'b1};
     if (state_reg == R_DROP) begin
       push = 1'b1;
-    end else if (data_grant && (offset == 4'd0) && !keep_reg) begin
+    end else if (data_grant && (offset == {OFFSET_W{1'b0}}) && !keep_reg) begin
       push = 1'b1;
     end else if (return_last && !resend_now) begin
       push = 1'b1;
@@ -268,20 +266,20 @@ module crs_egress_queue_reader #(
           if (data_grant) begin
             word_reg      <= word_reg + 1'b1;
             first_out_reg <= 1'b0;
-            if (offset == 4'd0) begin
+            if (offset == {OFFSET_W{1'b0}}) begin
               page_reg       <= link_data;
               page_count_reg <= page_count_reg + 1'b1;
             end
           end
           if (resend_now) begin
-            word_reg          <= {{(WORDS_W - 1) {1'b0}}, 1'b1};
-            page_reg          <= frame_page_reg;
-            page_count_reg    <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-            first_out_reg     <= 1'b1;
-            resend_reg        <= 1'b1;
-            keep_reg          <= 1'b0;
-            plen_out_reg      <= actual_len;
-            desc_reg[SD_HOLD] <= 1'b1;
+            word_reg               <= {{(WORDS_W - 1) {1'b0}}, 1'b1};
+            page_reg               <= frame_page_reg;
+            page_count_reg         <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+            first_out_reg          <= 1'b1;
+            resend_reg             <= 1'b1;
+            keep_reg               <= 1'b0;
+            plen_out_reg           <= actual_len;
+            desc_reg[`CRS_BD_HOLD] <= 1'b1;
           end else if (return_last) begin
             state_reg <= R_IDLE;
           end
@@ -320,23 +318,25 @@ module crs_egress_queue_reader #(
   end
 
   // EDITOR WORD
-  wire [DESC_W-1:0] out_desc = stage2_first_reg ? desc_reg : {DESC_W{1'b0}};
-
   assign out_valid = data_return;
-  assign out_data = {
-    stage2_first_reg & resend_reg,
-    stage2_first_reg ? plen_out_reg : {LEN_W{1'b0}},
-    out_desc[15:0],
-    out_desc[SD_HOLD],
-    out_desc[17],
-    out_desc[18],
-    out_desc[20:19],
-    out_desc[21],
-    rdata[SW_ERR],
-    rdata[34:33],
-    rdata[SW_LAST],
-    stage2_first_reg,
-    rdata[31:0]
-  };
+
+  always @(*) begin
+    out_data                = {`CRS_QW_W{1'b0}};
+    out_data[`CRS_XW_DATA]  = rdata[`CRS_BW_DATA];
+    out_data[`CRS_XW_FIRST] = stage2_first_reg;
+    out_data[`CRS_XW_LAST]  = rdata[`CRS_BW_LAST];
+    out_data[`CRS_XW_COUNT] = rdata[`CRS_BW_COUNT];
+    out_data[`CRS_XW_ERR]   = rdata[`CRS_BW_ERR];
+    if (stage2_first_reg) begin
+      out_data[`CRS_XW_EXPRESS] = desc_reg[`CRS_BD_EXPRESS];
+      out_data[`CRS_XW_SRC]     = desc_reg[`CRS_BD_SRC];
+      out_data[`CRS_XW_TAGGED]  = desc_reg[`CRS_BD_TAGGED];
+      out_data[`CRS_XW_VLAN]    = desc_reg[`CRS_BD_VLAN];
+      out_data[`CRS_XW_HOLD]    = desc_reg[`CRS_BD_HOLD];
+      out_data[`CRS_XW_SEQ]     = desc_reg[`CRS_BD_SEQ];
+      out_data[`CRS_XW_PLEN]    = plen_out_reg;
+      out_data[`CRS_QW_RESEND]  = resend_reg;
+    end
+  end
 
 endmodule

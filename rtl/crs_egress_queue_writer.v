@@ -19,9 +19,9 @@ module crs_egress_queue_writer #(
     input  wire                    admit_ok_normal,
     output reg                     admit,
     output reg                     admit_express,
+    output reg                     admit_last,
     output reg                     alloc,
     output reg                     alloc_express,
-    output reg                     alloc_link,
     output reg  [ `CRS_PAGE_W-1:0] alloc_link_page,
     input  wire [ `CRS_PAGE_W-1:0] free_head,
     output reg                     spare_return,
@@ -36,23 +36,23 @@ module crs_egress_queue_writer #(
     input wire [`CRS_PAGE_W-1:0] push_first,
 
     // BUFFER WRITE PORT
-    output wire        wr_word,
-    output wire        wr_desc,
-    output wire [11:0] wr_addr,
-    output wire [38:0] wr_data,
+    output wire                       wr_word,
+    output wire                       wr_desc,
+    output wire [`CRS_BUF_ADDR_W-1:0] wr_addr,
+    output wire [`CRS_BUF_WORD_W-1:0] wr_data,
 
     // CONTEXT STATE FOR THE READER
-    output wire [            4-1:0] ctx_valid,
-    output wire [4*`CRS_PAGE_W-1:0] ctx_first_page,
-    output wire [            4-1:0] ctx_done,
-    output wire [          4*9-1:0] ctx_words,
-    output wire [ 4*`CRS_LEN_W-1:0] ctx_len,
-    output wire [            4-1:0] ctx_err,
-    output wire [            4-1:0] ctx_held,
-    output wire [ 4*`CRS_LEN_W-1:0] ctx_plen,
-    output wire [         4*22-1:0] ctx_desc,
-    output wire [            4-1:0] pend_valid,
-    output wire [4*`CRS_PAGE_W-1:0] pend_page,
+    output wire [                       `CRS_NPORTS-1:0] ctx_valid,
+    output wire [           `CRS_NPORTS*`CRS_PAGE_W-1:0] ctx_first_page,
+    output wire [                       `CRS_NPORTS-1:0] ctx_done,
+    output wire [`CRS_NPORTS*`CRS_BUF_FRAME_WORDS_W-1:0] ctx_words,
+    output wire [            `CRS_NPORTS*`CRS_LEN_W-1:0] ctx_len,
+    output wire [                       `CRS_NPORTS-1:0] ctx_err,
+    output wire [                       `CRS_NPORTS-1:0] ctx_held,
+    output wire [            `CRS_NPORTS*`CRS_LEN_W-1:0] ctx_plen,
+    output wire [      `CRS_NPORTS*`CRS_BD_FIELDS_W-1:0] ctx_desc,
+    output wire [                       `CRS_NPORTS-1:0] pend_valid,
+    output wire [           `CRS_NPORTS*`CRS_PAGE_W-1:0] pend_page,
 
     // DROP EVENTS
     output reg drop_express,
@@ -67,8 +67,11 @@ module crs_egress_queue_writer #(
   localparam integer PAGE_W = `CRS_PAGE_W;
   localparam integer LEN_W = `CRS_LEN_W;
   localparam integer QUOTA_W = `CRS_QUOTA_W;
-  localparam integer WORDS_W = 9;
-  localparam integer DESC_W = 22;
+  localparam integer WORDS_W = `CRS_BUF_FRAME_WORDS_W;
+  localparam integer DESC_W = `CRS_BD_FIELDS_W;
+  localparam integer USED_W = `CRS_BUF_USED_W;
+  localparam integer OFFSET_W = `CRS_BUF_ADDR_W - `CRS_PAGE_W;
+  localparam [OFFSET_W-1:0] LAST_OFFSET = {OFFSET_W{1'b1}};
   localparam integer RING_EGRESS = (PORT == 0 || PORT == 1) ? 1 : 0;
 
   // CONTEXT STATES
@@ -84,14 +87,18 @@ module crs_egress_queue_writer #(
   wire word_express = in_data[`CRS_XW_EXPRESS];
   wire [`CRS_PORT_W-1:0] word_src = in_data[`CRS_XW_SRC];
   wire [LEN_W-1:0] word_plen = in_data[`CRS_XW_PLEN];
-  wire [DESC_W-1:0] word_desc = {
-    word_express,
-    word_src,
-    in_data[`CRS_XW_TAGGED],
-    in_data[`CRS_XW_VLAN],
-    in_data[`CRS_XW_HOLD],
-    in_data[`CRS_XW_SEQ]
-  };
+  reg [DESC_W-1:0] word_desc;
+
+  always @(*) begin
+    word_desc                  = {DESC_W{1'b0}};
+    word_desc[`CRS_BD_SEQ]     = in_data[`CRS_XW_SEQ];
+    word_desc[`CRS_BD_HOLD]    = in_data[`CRS_XW_HOLD];
+    word_desc[`CRS_BD_VLAN]    = in_data[`CRS_XW_VLAN];
+    word_desc[`CRS_BD_TAGGED]  = in_data[`CRS_XW_TAGGED];
+    word_desc[`CRS_BD_SRC]     = word_src;
+    word_desc[`CRS_BD_EXPRESS] = word_express;
+  end
+
   wire word_held = in_data[`CRS_XW_HOLD] ||
       ((RING_EGRESS != 0) && (word_src == `CRS_PORT_INTER) && (word_plen == {LEN_W{1'b0}}));
 
@@ -99,7 +106,7 @@ module crs_egress_queue_writer #(
   reg [1:0] state_reg[0:3];
   reg [PAGE_W-1:0] first_page_reg[0:3];
   reg [PAGE_W-1:0] page_reg[0:3];
-  reg [3:0] offset_reg[0:3];
+  reg [OFFSET_W-1:0] offset_reg[0:3];
   reg [WORDS_W-1:0] words_reg[0:3];
   reg [QUOTA_W-1:0] spare_reg[0:3];  // reserved pages not yet taken
   reg [3:0] valid_reg;
@@ -113,31 +120,34 @@ module crs_egress_queue_writer #(
   // PENDING DESCRIPTOR WRITES
   reg [3:0] pend_valid_reg;
   reg [PAGE_W-1:0] pend_page_reg[0:3];
-  reg [35:0] pend_data_reg[0:3];
+  reg [USED_W-1:0] pend_data_reg[0:3];
 
   // WORD STEP
   wire [1:0] ctx = in_src;
   wire [1:0] ctx_state = state_reg[ctx];
-  wire [3:0] ctx_offset = offset_reg[ctx];
+  wire [OFFSET_W-1:0] ctx_offset = offset_reg[ctx];
   wire [WORDS_W-1:0] ctx_words_now = words_reg[ctx];
   wire [QUOTA_W-1:0] ctx_spare = spare_reg[ctx];
-  wire ctx_express = desc_reg[ctx][DESC_W-1];
+  wire ctx_express = desc_reg[ctx][`CRS_BD_EXPRESS];
 
   wire start = in_valid && word_first;
   wire start_ok = word_express ? admit_ok_express : admit_ok_normal;
   wire [QUOTA_W-1:0] start_need = word_express ? need_express : need_normal;
   wire begin_frame = start && start_ok;
   wire continue_frame = in_valid && !word_first && (ctx_state == CTX_WRITE);
-  wire new_page = continue_frame && (ctx_offset == 4'd0);
-  wire [QUOTA_W-1:0] spare_now = begin_frame ? start_need - 1'b1 :
-                                 new_page ? ctx_spare - 1'b1 : ctx_spare;
-  wire [3:0] offset_now = begin_frame ? 4'd1 : ctx_offset;
+  wire new_page = continue_frame && (ctx_offset == {OFFSET_W{1'b0}});
+  wire [QUOTA_W-1:0] spare_continue = new_page ? ctx_spare - 1'b1 : ctx_spare;
+  wire [QUOTA_W-1:0] spare_now = begin_frame ? start_need - 1'b1 : spare_continue;
+  wire [OFFSET_W-1:0] offset_now = begin_frame ? {{(OFFSET_W - 1) {1'b0}}, 1'b1} : ctx_offset;
   wire [PAGE_W-1:0] page_now = (begin_frame || new_page) ? free_head : page_reg[ctx];
 
   // A frame longer than its class maximum ends on the last reserved word with an error.
-  wire cut = (begin_frame || continue_frame) && !word_last &&
-      (spare_now == {QUOTA_W{1'b0}}) && (offset_now == 4'd15);
-  wire end_frame = (begin_frame || continue_frame) && (word_last || cut);
+  // The first word sits at offset 1, so only a continuing frame can be cut, and the
+  // admission result stays off the cut and spare return paths.
+  wire cut = continue_frame && !word_last && (spare_continue == {QUOTA_W{1'b0}}) &&
+      (ctx_offset == LAST_OFFSET);
+  wire continue_end = continue_frame && (word_last || cut);
+  wire end_frame = (begin_frame && word_last) || continue_end;
   wire [1:0] end_count = cut ? 2'd3 : word_count;
   wire end_err = word_err || cut;
   wire [WORDS_W-1:0] words_before = begin_frame ? {WORDS_W{1'b0}} : ctx_words_now;
@@ -152,20 +162,29 @@ module crs_egress_queue_writer #(
   wire first_kept = begin_frame ||
       (valid_reg[ctx] && !(push && (push_first == first_page_reg[ctx])));
   wire store_desc = end_frame && first_kept;
-  // Stored descriptor: HELD, ERR, LEN for a held frame or PLEN for a cut-through one, fields.
-  wire [35:0] end_desc_word = {frame_held, end_err, frame_held ? end_len : frame_plen, frame_desc};
+  reg [USED_W-1:0] end_desc_word;
+
+  always @(*) begin
+    end_desc_word               = {USED_W{1'b0}};
+    end_desc_word[DESC_W-1:0]   = frame_desc;
+    end_desc_word[`CRS_BD_LEN]  = frame_held ? end_len : frame_plen;
+    end_desc_word[`CRS_BD_ERR]  = end_err;
+    end_desc_word[`CRS_BD_HELD] = frame_held;
+  end
 
   // PAGE MANAGER REQUESTS
+  // Requests of a continuing frame and of an admission never meet, because only a first
+  // word is admitted.
   always @(*) begin
     admit                = begin_frame;
     admit_express        = word_express;
-    alloc                = begin_frame || new_page;
-    alloc_express        = frame_express;
-    alloc_link           = new_page;
+    admit_last           = word_last;
+    alloc                = new_page;
+    alloc_express        = ctx_express;
     alloc_link_page      = page_reg[ctx];
-    spare_return         = end_frame;
-    spare_return_express = frame_express;
-    spare_return_count   = spare_now;
+    spare_return         = continue_end;
+    spare_return_express = ctx_express;
+    spare_return_count   = spare_continue;
     join_valid           = (begin_frame && !word_held) || (end_frame && frame_held);
     join_express         = frame_express;
     join_page            = frame_first;
@@ -192,9 +211,15 @@ module crs_egress_queue_writer #(
 
   // BUFFER WRITE
   wire store_word = begin_frame || continue_frame;
-  wire [35:0] data_word = {
-    end_err && end_frame, end_frame ? end_count : word_count, end_frame, in_data[`CRS_XW_DATA]
-  };
+  reg [USED_W-1:0] data_word;
+
+  always @(*) begin
+    data_word                = {USED_W{1'b0}};
+    data_word[`CRS_BW_DATA]  = in_data[`CRS_XW_DATA];
+    data_word[`CRS_BW_LAST]  = end_frame;
+    data_word[`CRS_BW_COUNT] = end_frame ? end_count : word_count;
+    data_word[`CRS_BW_ERR]   = end_err && end_frame;
+  end
 
   reg [1:0] drain_ctx;
   always @(*) begin
@@ -211,8 +236,11 @@ module crs_egress_queue_writer #(
 
   assign wr_word = store_word;
   assign wr_desc = drain;
-  assign wr_addr = store_word ? {page_now, offset_now} : {pend_page_reg[drain_ctx], 4'd0};
-  assign wr_data = {3'b000, store_word ? data_word : pend_data_reg[drain_ctx]};
+  assign wr_addr = store_word ? {page_now, offset_now} :
+                                {pend_page_reg[drain_ctx], {OFFSET_W{1'b0}}};
+  assign wr_data = {
+    {(`CRS_BUF_WORD_W - USED_W) {1'b0}}, store_word ? data_word : pend_data_reg[drain_ctx]
+  };
 
   // CONTEXT UPDATE
   integer index;
@@ -223,7 +251,7 @@ module crs_egress_queue_writer #(
         state_reg[index]  <= CTX_IDLE;
         words_reg[index]  <= {WORDS_W{1'b0}};
         spare_reg[index]  <= {QUOTA_W{1'b0}};
-        offset_reg[index] <= 4'd0;
+        offset_reg[index] <= {OFFSET_W{1'b0}};
       end
       valid_reg      <= 4'd0;
       done_reg       <= 4'd0;

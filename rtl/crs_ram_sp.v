@@ -154,6 +154,8 @@ module crs_ram_sp #(
       // READ MUX AND HOLD
       // The macro drives rd_out only in the cycle after a read and is undefined
       // after a write or an idle cycle, so the wrapper keeps its own copy.
+      // read_reg and bank_reg are not reset. Neither holds its value, so each is known one
+      // cycle after its inputs, and every user drives ce low or we high while in reset.
       reg  [BANK_W-1:0] bank_reg;
       reg               read_reg;
       reg  [ WIDTH-1:0] hold_reg;
@@ -164,9 +166,7 @@ module crs_ram_sp #(
 
       always @(posedge clk) begin
         read_reg <= read;
-        if (read) begin
-          bank_reg <= bank_sel;
-        end
+        bank_reg <= bank_sel;
         if (read_reg) begin
           hold_reg <= macro_rdata[WIDTH-1:0];
         end

@@ -4,36 +4,42 @@
 module crs_egress_queue_checker #(
     parameter int PORT = 0
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [ `CRS_PHASE_W-1:0] phase,
-    input logic                     in_valid,
-    input logic [    `CRS_XW_W-1:0] in_data,
-    input logic [  `CRS_PORT_W-1:0] in_src,
-    input logic                     alloc,
-    input logic [  `CRS_PAGE_W-1:0] free_head,
-    input logic [    `CRS_PAGE_W:0] free_count,
-    input logic [    `CRS_PAGE_W:0] used_express,
-    input logic [    `CRS_PAGE_W:0] used_normal,
-    input logic [   `CRS_QUOTA_W:0] reserved_express,
-    input logic [   `CRS_QUOTA_W:0] reserved_normal,
-    input logic                     push,
-    input logic [  `CRS_PAGE_W-1:0] push_first,
-    input logic                     store_desc,
-    input logic [              3:0] pend_valid,
-    input logic [4*`CRS_PAGE_W-1:0] pend_page,
-    input logic                     wr_word,
-    input logic                     wr_desc,
-    input logic                     rd_grant,
-    input logic                     sram_ce_reg,
-    input logic                     sram_we_reg,
-    input logic [             11:0] sram_addr_reg,
-    input logic                     fifo_valid,
-    input logic                     fifo_ready,
-    input logic                     adm_valid,
-    input logic                     adm_refused,
-    input logic [  `CRS_PORT_W-1:0] adm_src,
-    input logic [              2:0] ev
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [             `CRS_LEN_W-1:0] cfg_maxf_express,
+    input logic [             `CRS_LEN_W-1:0] cfg_maxf_normal,
+    input logic [           `CRS_QUOTA_W-1:0] cfg_quota_express,
+    input logic [           `CRS_QUOTA_W-1:0] cfg_quota_normal,
+    input logic [           `CRS_PHASE_W-1:0] phase,
+    input logic                               in_valid,
+    input logic [              `CRS_XW_W-1:0] in_data,
+    input logic [            `CRS_PORT_W-1:0] in_src,
+    input logic                               admit,
+    input logic                               admit_express,
+    input logic                               alloc,
+    input logic [            `CRS_PAGE_W-1:0] free_head,
+    input logic [              `CRS_PAGE_W:0] free_count,
+    input logic [              `CRS_PAGE_W:0] used_express,
+    input logic [              `CRS_PAGE_W:0] used_normal,
+    input logic [             `CRS_QUOTA_W:0] reserved_express,
+    input logic [             `CRS_QUOTA_W:0] reserved_normal,
+    input logic                               push,
+    input logic [            `CRS_PAGE_W-1:0] push_first,
+    input logic                               store_desc,
+    input logic [            `CRS_NPORTS-1:0] pend_valid,
+    input logic [`CRS_NPORTS*`CRS_PAGE_W-1:0] pend_page,
+    input logic                               wr_word,
+    input logic                               wr_desc,
+    input logic                               rd_grant,
+    input logic                               sram_ce_reg,
+    input logic                               sram_we_reg,
+    input logic [        `CRS_BUF_ADDR_W-1:0] sram_addr_reg,
+    input logic                               fifo_valid,
+    input logic                               fifo_ready,
+    input logic                               adm_valid,
+    input logic                               adm_refused,
+    input logic [            `CRS_PORT_W-1:0] adm_src,
+    input logic [                        2:0] ev
 );
 
   default clocking cb @(posedge clk);
@@ -80,14 +86,104 @@ module crs_egress_queue_checker #(
   assert property ((adm_valid && adm_refused) == (ev[0] || ev[1]));
 
   // PAGE ACCOUNTING
+  // An admission takes a first page and alloc a further page of a frame already admitted.
+  logic take;
+  assign take = admit || alloc;
+
+  a_one_page_taken :
+  assert property (!(admit && alloc));
+
   a_free_list_underflow :
-  assert property (alloc |-> free_count != 0);
+  assert property (take |-> free_count != 0);
 
   a_reservations_backed :
   assert property (int'(free_count) >= int'(reserved_express) + int'(reserved_normal));
 
   a_pages_conserved :
   assert property (used_express + used_normal + free_count == `CRS_PAGES);
+
+  // CLASS QUOTAS
+  // One maximum frame is a descriptor word and the frame in whole words, in whole pages.
+  // The queue registers it from the size register, so an admission in the cycle after a
+  // size write may use the old size, and the smaller of the two is checked.
+  function automatic int frame_pages(int max_bytes);
+    return (1 + (max_bytes + 3) / 4 + `CRS_PAGE_WORDS - 1) / `CRS_PAGE_WORDS;
+  endfunction
+
+  function automatic int smaller_need(int size_now, int size_before);
+    int pages_now;
+    int pages_before;
+    pages_now = frame_pages(size_now);
+    pages_before = frame_pages(size_before);
+    return (pages_now < pages_before) ? pages_now : pages_before;
+  endfunction
+
+  int claim_express;
+  int claim_normal;
+  int need_express;
+  int need_normal;
+  logic [`CRS_LEN_W-1:0] maxf_express_q;
+  logic [`CRS_LEN_W-1:0] maxf_normal_q;
+
+  always_ff @(posedge clk) begin
+    maxf_express_q <= cfg_maxf_express;
+    maxf_normal_q  <= cfg_maxf_normal;
+  end
+
+  assign claim_express = int'(used_express) + int'(reserved_express);
+  assign claim_normal  = int'(used_normal) + int'(reserved_normal);
+  assign need_express  = smaller_need(int'(cfg_maxf_express), int'(maxf_express_q));
+  assign need_normal   = smaller_need(int'(cfg_maxf_normal), int'(maxf_normal_q));
+
+  a_express_admit_in_quota :
+  assert property (admit && admit_express |->
+      claim_express + need_express <= int'(cfg_quota_express));
+
+  a_normal_admit_in_quota :
+  assert property (admit && !admit_express |->
+      claim_normal + need_normal <= int'(cfg_quota_normal));
+
+  a_express_admit_in_pool :
+  assert property (admit && admit_express |->
+      int'(free_count) >= int'(reserved_express) + int'(reserved_normal) + need_express);
+
+  a_normal_admit_in_pool :
+  assert property (admit && !admit_express |->
+      int'(free_count) >= int'(reserved_express) + int'(reserved_normal) + need_normal);
+
+  // A quota write may leave a class above its new quota. That is legal, and the class
+  // then admits nothing until it is back within the quota.
+  logic [             1:0] over_allowed_q;
+  logic                    express_over_allowed;
+  logic                    normal_over_allowed;
+  logic [`CRS_QUOTA_W-1:0] quota_express_q;
+  logic [`CRS_QUOTA_W-1:0] quota_normal_q;
+
+  assign express_over_allowed = over_allowed_q[1] || (cfg_quota_express < quota_express_q);
+  assign normal_over_allowed  = over_allowed_q[0] || (cfg_quota_normal < quota_normal_q);
+
+  always_ff @(posedge clk) begin
+    quota_express_q <= cfg_quota_express;
+    quota_normal_q  <= cfg_quota_normal;
+    if (!rst_n) begin
+      over_allowed_q <= '0;
+    end else begin
+      over_allowed_q[1] <= express_over_allowed && (claim_express > int'(cfg_quota_express));
+      over_allowed_q[0] <= normal_over_allowed && (claim_normal > int'(cfg_quota_normal));
+    end
+  end
+
+  a_express_over_after_write :
+  assert property (claim_express > int'(cfg_quota_express) |-> express_over_allowed);
+
+  a_normal_over_after_write :
+  assert property (claim_normal > int'(cfg_quota_normal) |-> normal_over_allowed);
+
+  a_express_over_no_admit :
+  assert property (claim_express > int'(cfg_quota_express) |-> !(admit && admit_express));
+
+  a_normal_over_no_admit :
+  assert property (claim_normal > int'(cfg_quota_normal) |-> !(admit && !admit_express));
 
   // BUFFER PORT
   a_one_access :
@@ -111,8 +207,8 @@ module crs_egress_queue_checker #(
       if (sram_ce_reg && sram_we_reg) begin
         written_q[sram_addr_reg] <= 1'b1;
       end
-      if (alloc) begin
-        written_q[{free_head, 4'd0}+:`CRS_PAGE_WORDS] <= '0;
+      if (take) begin
+        written_q[{free_head, {(`CRS_BUF_ADDR_W-`CRS_PAGE_W) {1'b0}}}+:`CRS_PAGE_WORDS] <= '0;
       end
     end
   end
@@ -125,34 +221,40 @@ endmodule
 bind crs_egress_queue crs_egress_queue_checker #(
     .PORT(PORT)
 ) u_egress_queue_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .phase           (phase),
-    .in_valid        (in_valid),
-    .in_data         (in_data),
-    .in_src          (in_src),
-    .alloc           (alloc),
-    .free_head       (free_head),
-    .free_count      (free_count),
-    .used_express    (used_express),
-    .used_normal     (used_normal),
-    .reserved_express(reserved_express),
-    .reserved_normal (reserved_normal),
-    .push            (push),
-    .push_first      (push_first),
-    .store_desc      (u_writer.store_desc),
-    .pend_valid      (pend_valid),
-    .pend_page       (pend_page),
-    .wr_word         (wr_word),
-    .wr_desc         (wr_desc),
-    .rd_grant        (rd_grant),
-    .sram_ce_reg     (sram_ce_reg),
-    .sram_we_reg     (sram_we_reg),
-    .sram_addr_reg   (sram_addr_reg),
-    .fifo_valid      (fifo_valid),
-    .fifo_ready      (fifo_ready),
-    .adm_valid       (adm_valid),
-    .adm_refused     (adm_refused),
-    .adm_src         (adm_src),
-    .ev              (ev)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_maxf_express (cfg_maxf_express),
+    .cfg_maxf_normal  (cfg_maxf_normal),
+    .cfg_quota_express(cfg_quota_express),
+    .cfg_quota_normal (cfg_quota_normal),
+    .phase            (phase),
+    .in_valid         (in_valid),
+    .in_data          (in_data),
+    .in_src           (in_src),
+    .admit            (admit),
+    .admit_express    (admit_express),
+    .alloc            (alloc),
+    .free_head        (free_head),
+    .free_count       (free_count),
+    .used_express     (used_express),
+    .used_normal      (used_normal),
+    .reserved_express (reserved_express),
+    .reserved_normal  (reserved_normal),
+    .push             (push),
+    .push_first       (push_first),
+    .store_desc       (u_writer.store_desc),
+    .pend_valid       (pend_valid),
+    .pend_page        (pend_page),
+    .wr_word          (wr_word),
+    .wr_desc          (wr_desc),
+    .rd_grant         (rd_grant),
+    .sram_ce_reg      (sram_ce_reg),
+    .sram_we_reg      (sram_we_reg),
+    .sram_addr_reg    (sram_addr_reg),
+    .fifo_valid       (fifo_valid),
+    .fifo_ready       (fifo_ready),
+    .adm_valid        (adm_valid),
+    .adm_refused      (adm_refused),
+    .adm_src          (adm_src),
+    .ev               (ev)
 );
