@@ -16,7 +16,7 @@ export BUILD_JOBS TEST_JOBS TEST_TIMEOUT MUTANT_JOBS PYTHON
 RTL_LIST ?= rtl/$(TOP).f
 RTL_FLAGS := -Irtl -f $(RTL_LIST)
 
-.PHONY: all lint elab test mutants mutants-draw model syn-copy synth pnr clean
+.PHONY: all lint elab test mutants mutants-draw formal model syn-copy synth pnr clean
 
 all: lint elab test
 
@@ -54,6 +54,13 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
+
+# FORMAL
+# Each task is a bounded run whose depth is set in the .sby file, and an unfinished run fails.
+formal:
+	@mkdir -p build/formal
+	sby -f -d build/formal/crs_history_bmc formal/crs_history.sby bmc
+	sby -f -d build/formal/crs_history_cover formal/crs_history.sby cover
 
 # PROTOCOL MODELS
 # Each model is compiled to C by rumur and must finish within MODEL_TIMEOUT seconds.
@@ -109,4 +116,4 @@ pnr: syn-copy
 	$(PYTHON) -c '$(PNR_CHECK)' $(SYN_DIR)/logs/asap7/$(TOP)/base
 
 clean:
-	rm -rf build/test build/elab build/mutants build/model build/syn
+	rm -rf build/test build/elab build/mutants build/model build/formal build/syn
