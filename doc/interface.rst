@@ -377,7 +377,8 @@ output in their arrival order. The order of frames from different inputs is free
   (``DROP_EXPRESS``, ``DROP_NORMAL`` on that output) and still reaches its other outputs.
 * A frame that must be complete and ends with an error is dropped, not sent (``DROP_HELD_ERR``).
 * A frame longer than its class's maximum frame size is ended with an error at the last word of the
-  pages reserved for it, so it keeps at least the maximum frame size. A cut-through frame then
+  pages reserved for it, so it keeps at least the maximum frame size. A frame that fits in those
+  pages leaves whole and good, even past the maximum frame size. A cut-through frame then
   leaves truncated with ``tuser`` set, and a held frame is dropped.
 
 Egress editing
@@ -397,14 +398,17 @@ Egress editing
      - tag removed, zero padding to 60 bytes
    * - ring, untagged
      - interlink, host
-     - none
+     - none, apart from padding
    * - interlink, host
      - ring A or B
      - tag inserted after SA or after the VLAN tag: 0x892F, NetId from ``NET_ID``, LanId of the
        output, LSDU size, sequence number. A frame shorter than 60 bytes is first padded to 60.
    * - interlink, host
      - host, interlink
-     - none
+     - none, apart from padding
+
+A frame leaving on the interlink or host port shorter than 60 bytes is padded with zeros to 60. A
+frame passed from ring to ring keeps its length, because its LSDU size is fixed.
 
 The LSDU size of an inserted tag comes from the stored length of a complete frame, or from the
 predicted length of a cut-through frame. When a cut-through frame's tail disagrees with its
@@ -563,7 +567,7 @@ changes nothing (a read of an unmapped address returns 0).
      - ``TICK``
      - RW
      - 333,000
-     - cycles per tick (1 ms at reset). 0 and 1 both tick every cycle.
+     - bits 31:0, cycles per tick (1 ms at reset). 0 and 1 both tick every cycle.
    * - 0x024
      - ``NODE_FORGET``
      - RW
@@ -625,9 +629,11 @@ changes nothing (a read of an unmapped address returns 0).
      - 0
      - event counter ``n``, 32 bits, wraps
 
-Time values are kept as 16-bit tick stamps, so a forget time or interval must be below 32,768
+Time values are kept as 16-bit tick stamps, so a forget time or interval must be below 65,536
 ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
-has removed it yet. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+has removed it yet. An entry that the sweep had not reached within 65,536 ticks of its last update
+would read as live again. A sweep pass takes a few thousand cycles at line-rate load, so this cannot
+happen with ``TICK`` at 1,024 cycles or more. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
 
 Counters
 ~~~~~~~~

@@ -233,7 +233,8 @@ module crs_egress_editor #(
   assign start = (state_reg == ST_IDLE) && head_valid && head_first;
   assign start_body_len = (head_plen < MIN_LEN) ? MIN_LEN : head_plen;
   assign start_check = (head_op == OP_INSERT) && !head_resend;
-  assign start_pad_len = (head_op == OP_PASS) ? {`CRS_LEN_W{1'b0}} :
+  // A frame passed from ring to ring keeps its length, because its LSDU size is fixed.
+  assign start_pad_len = (head_op == OP_PASS && RING_EGRESS) ? {`CRS_LEN_W{1'b0}} :
       start_check ? start_body_len : MIN_LEN;
 
   assign frame_op = start ? head_op : op_reg;
