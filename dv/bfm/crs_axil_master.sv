@@ -59,7 +59,7 @@ module crs_axil_master #(
   // suspended task were seen to commit out of order in Verilator. Called at the
   // edge that releases reset, a request is seen in the first cycle after it.
   task automatic write(input logic [ADDR_W-1:0] address, input logic [31:0] data,
-                       input logic [1:0] expect_resp = RESP_OKAY);
+                       input logic [1:0] expect_resp = RESP_OKAY, input logic [3:0] strobe = 4'hF);
     bit address_done;
     bit data_done;
 
@@ -67,7 +67,7 @@ module crs_axil_master #(
     m_awaddr = address;
     m_awvalid = 1'b1;
     m_wdata = data;
-    m_wstrb = 4'hF;
+    m_wstrb = strobe;
     m_wvalid = 1'b1;
     m_bready = 1'b1;
     address_done = 0;

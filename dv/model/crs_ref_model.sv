@@ -71,18 +71,27 @@ module crs_ref_model;
     bit     matched;
     longint out_first;
     int     epoch;      // reset count when predicted
+    int     either;     // nonzero: frame decided in a mode race, see the either records
+    int     seq_at;     // offset of an inserted sequence number with a tolerance, else -1
+    int     seq_down;   // the sequence may be this much lower
+    int     seq_up;     // or this much higher
   } item_t;
 
-  item_t        items               [$];
+  item_t         items                                                    [$];
 
   // CONFIGURATION
-  bit    [47:0] own_mac;
-  bit           ring_on;
-  bit           redbox_on;
-  bit    [ 2:0] net_id;
-  bit           reboot_active;
-  bit           queue_drops_allowed;
-  bit           latency_marking;
+  bit     [47:0] own_mac;
+  bit            ring_on;
+  bit            redbox_on;
+  bit     [ 2:0] net_id;
+  bit            reboot_active;
+  bit            queue_drops_allowed;
+  bit            latency_marking;
+  int            tick_cycles;
+  int            hist_forget;
+  int            node_forget;
+  int            maxf_normal;
+  longint        now;  // cycle of the current call, kept by the testbench
 
   // TABLES
   typedef struct {
@@ -91,7 +100,9 @@ module crs_ref_model;
   } history_t;
 
   history_t        history          [bit [47:0]];
+  longint          history_stamp    [bit [47:0]];
   bit              node_known       [bit [47:0]];
+  longint          node_stamp       [bit [47:0]];
   bit       [15:0] proxy_seq        [bit [47:0]];
   bit              proxy_provisional[bit [47:0]];
   bit       [15:0] node_seq;
@@ -125,6 +136,9 @@ module crs_ref_model;
     bit [3:0]  refused;
     int        race_group;
     bit        race_fwd;      // lost the forward direction to a twin that may have come second
+    int        either;
+    int        seq_down;
+    int        seq_up;
     longint    first_cycle;
     longint    header_cycle;
   } flight_t;
@@ -138,11 +152,43 @@ module crs_ref_model;
   bit dup_race;  // a twin race left the per-port duplicate counters free
   int next_group;
   int resets;
+  int age_ambiguous;  // lookups too close to a forget time to call
+
+  // MODE RACE
+  // While a MODE write is in flight a header is decided under both modes. When
+  // the two differ, the frame gets an either record and items for both.
+  typedef struct {
+    int       port;
+    bit [3:0] new_mask;
+    bit [3:0] alt_mask;
+    bit       new_drop;
+    bit       alt_drop;
+  } either_t;
+
+  bit      mode_window;
+  bit      alt_ring_on;
+  bit      alt_redbox_on;
+  either_t eithers       [$];
+  int      node_seq_down;
+  int      node_seq_up;
+  int      proxy_seq_down[bit [47:0]];
+  int      proxy_seq_up  [bit [47:0]];
 
   // RESET
   function automatic void reset_state();
     history.delete();
+    history_stamp.delete();
     node_known.delete();
+    node_stamp.delete();
+    proxy_seq_down.delete();
+    proxy_seq_up.delete();
+    node_seq_down = 0;
+    node_seq_up   = 0;
+    mode_window   = 0;
+    tick_cycles   = 333000;
+    hist_forget   = 400;
+    node_forget   = 60000;
+    maxf_normal   = MAX_FRAME;
     proxy_seq.delete();
     proxy_provisional.delete();
     node_seq = 0;
@@ -167,6 +213,8 @@ module crs_ref_model;
   initial begin
     next_group = 1;
     resets = 0;
+    age_ambiguous = 0;
+    now = 0;
     queue_drops_allowed = 0;
     latency_marking = 0;
     reset_state();
@@ -240,6 +288,48 @@ module crs_ref_model;
     return length;
   endfunction
 
+  // AGING
+  // Stamps are kept in ticks, so the forget point is known only to within one
+  // tick. A lookup inside that span is counted and taken as still live.
+  localparam longint AGE_MARGIN = 40;
+
+  function automatic bit aged_out(longint stamp, int forget, bit note = 1);
+    longint age;
+    longint span;
+    age  = now - stamp;
+    span = longint'(forget) * longint'(tick_cycles);
+    if (age >= span + AGE_MARGIN) return 1;
+    if (note && age > span - longint'(tick_cycles) - AGE_MARGIN) age_ambiguous++;
+    return 0;
+  endfunction
+
+  function automatic void history_age(bit [47:0] source);
+    if (history.exists(source) && aged_out(history_stamp[source], hist_forget)) begin
+      history.delete(source);
+      history_stamp.delete(source);
+    end
+  endfunction
+
+  function automatic bit node_live(bit [47:0] mac);
+    if (!node_known.exists(mac)) return 0;
+    if (aged_out(node_stamp[mac], node_forget)) begin
+      node_known.delete(mac);
+      node_stamp.delete(mac);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int node_count();
+    bit [47:0] macs[$];
+    foreach (node_known[mac]) if (aged_out(node_stamp[mac], node_forget, 0)) macs.push_back(mac);
+    foreach (macs[i]) begin
+      node_known.delete(macs[i]);
+      node_stamp.delete(macs[i]);
+    end
+    return node_known.size();
+  endfunction
+
   // HISTORY
   function automatic bit [15:0] distance(bit [15:0] seq, bit [15:0] base);
     /*verilator no_inline_task*/
@@ -251,6 +341,8 @@ module crs_ref_model;
     history_t entry;
     bit [15:0] d;
     bit [15:0] shift;
+    history_age(source);
+    history_stamp[source] = now;
     if (!history.exists(source)) begin
       entry.base = seq - 16'd63;
       for (int k = 0; k < 3; k++) entry.map[k] = 0;
@@ -274,6 +366,7 @@ module crs_ref_model;
 
   function automatic void history_clear(bit [47:0] source, bit [15:0] seq, bit [2:0] dirs);
     bit [15:0] d;
+    history_age(source);
     if (!history.exists(source)) return;
     d = distance(seq, history[source].base);
     if (d >= 16'd64) return;
@@ -291,6 +384,7 @@ module crs_ref_model;
     behind = 0;
     ahead = 1;
     raced = 0;
+    history_age(source);
     if (history.exists(source)) begin
       d = distance(seq, history[source].base);
       if (d >= 16'd32768) begin
@@ -331,8 +425,113 @@ module crs_ref_model;
     else count[16*port+reason]++;
   endfunction
 
-  // Header decision on bytes 0 to 23
+  // Header decision on bytes 0 to 23, twice while a MODE write is in flight
   function automatic void header(int port, bytes_t head, longint cycle);
+    history_t           saved_history      [bit    [47:0]];
+    longint             saved_history_stamp[bit    [47:0]];
+    bit                 saved_node_known   [bit    [47:0]];
+    longint             saved_node_stamp   [bit    [47:0]];
+    bit          [15:0] saved_proxy_seq    [bit    [47:0]];
+    bit                 saved_provisional  [bit    [47:0]];
+    int                 saved_proxy_down   [bit    [47:0]];
+    int                 saved_proxy_up     [bit    [47:0]];
+    pending_t           saved_pending      [   2];
+    int unsigned        saved_count        [EV_N];
+    bit          [15:0] saved_node_seq;
+    int                 saved_next_group;
+    bit                 saved_dup_race;
+    bit          [ 3:0] saved_refuse;
+    flight_t            saved_flight;
+    flight_t            alt_flight;
+    bit                 alt_drop;
+    bit                 new_drop;
+    bit                 alt_took;
+    bit                 new_took;
+    either_t            record;
+
+    if (!mode_window || discard_next[port]) begin
+      header_decide(port, head, cycle);
+      return;
+    end
+
+    saved_history = history;
+    saved_history_stamp = history_stamp;
+    saved_node_known = node_known;
+    saved_node_stamp = node_stamp;
+    saved_proxy_seq = proxy_seq;
+    saved_provisional = proxy_provisional;
+    saved_proxy_down = proxy_seq_down;
+    saved_proxy_up = proxy_seq_up;
+    saved_pending = pending;
+    saved_count = count;
+    saved_node_seq = node_seq;
+    saved_next_group = next_group;
+    saved_dup_race = dup_race;
+    saved_refuse = refuse_next[port];
+    saved_flight = flight[port];
+
+    // Old mode, then everything put back
+    begin
+      bit keep_ring;
+      bit keep_redbox;
+      keep_ring = ring_on;
+      keep_redbox = redbox_on;
+      ring_on = alt_ring_on;
+      redbox_on = alt_redbox_on;
+      header_decide(port, head, cycle);
+      ring_on   = keep_ring;
+      redbox_on = keep_redbox;
+    end
+    alt_flight = flight[port];
+    alt_drop = count[16*port+MODE_DROP] != saved_count[16*port+MODE_DROP];
+    history = saved_history;
+    history_stamp = saved_history_stamp;
+    node_known = saved_node_known;
+    node_stamp = saved_node_stamp;
+    proxy_seq = saved_proxy_seq;
+    proxy_provisional = saved_provisional;
+    proxy_seq_down = saved_proxy_down;
+    proxy_seq_up = saved_proxy_up;
+    pending = saved_pending;
+    count = saved_count;
+    node_seq = saved_node_seq;
+    next_group = saved_next_group;
+    dup_race = saved_dup_race;
+    refuse_next[port] = saved_refuse;
+    flight[port] = saved_flight;
+
+    // New mode
+    header_decide(port, head, cycle);
+    new_drop = count[16*port+MODE_DROP] != saved_count[16*port+MODE_DROP];
+    if (alt_flight.mask == flight[port].mask && alt_drop == new_drop) return;
+
+    record.port = port;
+    record.new_mask = flight[port].mask;
+    record.alt_mask = alt_flight.mask;
+    record.new_drop = new_drop;
+    record.alt_drop = alt_drop;
+    eithers.push_back(record);
+    flight[port].either = eithers.size();
+    flight[port].mask   = flight[port].mask | alt_flight.mask;
+    if (new_drop) count[16*port+MODE_DROP]--;
+
+    // A sequence number taken under one mode only widens the later ones
+    alt_took = !is_ring(port) && alt_flight.mask[1:0] != 0;
+    new_took = !is_ring(port) && record.new_mask[1:0] != 0;
+    if (alt_took && !new_took) begin
+      flight[port].seq = alt_flight.seq;
+      flight[port].seq_down = alt_flight.seq_down;
+      flight[port].seq_up = alt_flight.seq_up;
+      if (port == PORT_INTER) proxy_seq_up[flight[port].sa]++;
+      else node_seq_up++;
+    end
+    if (new_took && !alt_took) begin
+      if (port == PORT_INTER) proxy_seq_down[flight[port].sa]++;
+      else node_seq_down++;
+    end
+  endfunction
+
+  function automatic void header_decide(int port, bytes_t head, longint cycle);
     bit [47:0] da;
     bit [47:0] sa;
     bit [15:0] etype;
@@ -393,14 +592,14 @@ module crs_ref_model;
       if (!has_tag) count[16*port+RX_UNTAGGED]++;
       if (has_tag && path_word[15:13] != net_id) count[16*port+RX_BAD_PATH]++;
       if (!ring_on) reason = MODE_DROP;
-      else if (sa == own_mac || (is_proxy(sa) && !(proxy_provisional[sa] && node_known.exists(sa))))
+      else if (sa == own_mac || (is_proxy(sa) && !(proxy_provisional[sa] && node_live(sa))))
         reason = RX_OWN;
       else begin
         // Fixed rules as directions
         wanted = 0;
         if (has_tag && da != own_mac && !is_proxy(da)) wanted[DIR_FWD] = 1;
         if (da == own_mac || mcast) wanted[DIR_HOST] = 1;
-        if (!sup && (is_proxy(da) || mcast || (da != own_mac && !node_known.exists(da))))
+        if (!sup && (is_proxy(da) || mcast || (da != own_mac && !node_live(da))))
           wanted[DIR_INTER] = 1;
         if (has_tag && path_word[15:13] != net_id) begin
           wanted[DIR_INTER] = 0;
@@ -444,7 +643,7 @@ module crs_ref_model;
           mask[PORT_INTER] = wanted[DIR_INTER];
           mask[PORT_HOST] = wanted[DIR_HOST];
         end
-        flight[port].learn_node = has_tag;
+        flight[port].learn_node = has_tag && reason != MODE_DROP;
       end
     end else if (port == PORT_INTER) begin
       if (!redbox_on) reason = MODE_DROP;
@@ -455,6 +654,8 @@ module crs_ref_model;
             count[PROXY_REFUSED]++;
           end else begin
             proxy_seq[sa] = node_seq;
+            proxy_seq_down[sa] = node_seq_down;
+            proxy_seq_up[sa] = node_seq_up;
             proxy_provisional[sa] = 1;
             flight[port].new_proxy = 1;
           end
@@ -468,7 +669,7 @@ module crs_ref_model;
     end else begin
       if (sa != own_mac) reason = SA_DROP;
       else if (is_proxy(da)) mask = 4'b0100;
-      else if (!mcast && node_known.exists(da)) mask = 4'b0011;
+      else if (!mcast && node_live(da)) mask = 4'b0011;
       else mask = 4'b0111;
     end
 
@@ -490,9 +691,13 @@ module crs_ref_model;
     if (!is_ring(port) && mask[1:0] != 0) begin
       if (port == PORT_INTER) begin
         flight[port].seq = proxy_seq[sa];
+        flight[port].seq_down = proxy_seq_down[sa];
+        flight[port].seq_up = proxy_seq_up[sa];
         proxy_seq[sa] = proxy_seq[sa] + 16'd1;
       end else begin
         flight[port].seq = node_seq;
+        flight[port].seq_down = node_seq_down;
+        flight[port].seq_up = node_seq_up;
         node_seq = node_seq + 16'd1;
       end
     end
@@ -549,6 +754,17 @@ module crs_ref_model;
     item.matched = 0;
     item.out_first = 0;
     item.epoch = resets;
+    item.either = flight[src_port].either;
+    item.seq_at = -1;
+    item.seq_down = 0;
+    item.seq_up = 0;
+    if (!is_ring(
+            src_port
+        ) && out_port < 2 && (flight[src_port].seq_down != 0 || flight[src_port].seq_up != 0)) begin
+      item.seq_at   = (flight[src_port].vlan ? 16 : 12) + 4;
+      item.seq_down = flight[src_port].seq_down;
+      item.seq_up   = flight[src_port].seq_up;
+    end
     items.push_back(item);
   endfunction
 
@@ -563,6 +779,9 @@ module crs_ref_model;
     int group;
     bit error;
     bit held;
+    bytes_t stored;
+    bit over;
+    int reserved;
 
     if (discard_next[port]) begin
       discard_next[port] = 0;
@@ -611,13 +830,13 @@ module crs_ref_model;
     end
 
     // Table learning at the end
-    if (is_ring(
-            port
-        ) && flight[port].learn_node && !error && !node_known.exists(
-            flight[port].sa
-        )) begin
-      if (node_known.size() >= NODE_ENTRIES) count[NODE_REFUSED]++;
-      else node_known[flight[port].sa] = 1;
+    if (is_ring(port) && flight[port].learn_node && !error) begin
+      if (node_live(flight[port].sa)) node_stamp[flight[port].sa] = now;
+      else if (node_count() >= NODE_ENTRIES) count[NODE_REFUSED]++;
+      else begin
+        node_known[flight[port].sa] = 1;
+        node_stamp[flight[port].sa] = now;
+      end
     end
     if (port == PORT_INTER && flight[port].new_proxy) begin
       if (error) begin
@@ -627,6 +846,17 @@ module crs_ref_model;
     end
 
     if (!flight[port].active) return;
+
+    // Class maximum
+    // An egress ends a frame at the last word of the pages it reserved, one
+    // descriptor word and the class maximum in words, rounded up to pages.
+    reserved = (((4 + (maxf_normal + 3) / 4 * 4) + 63) / 64) * 64 - 4;
+    stored = body;
+    over = 0;
+    if (stored.size() > reserved) begin
+      over = 1;
+      while (stored.size() > reserved) void'(stored.pop_back());
+    end
 
     // Outputs
     group = 0;
@@ -639,7 +869,7 @@ module crs_ref_model;
       end
       held = port == PORT_HOST ||
              (port == PORT_INTER && out_port < 2 && flight[port].predicted == 0);
-      if (held && error) begin
+      if (held && (error || over)) begin
         count[64+8*out_port+DROP_HELD_ERR]++;
         if (queue_drops_allowed) held_error_free[out_port]++;
         continue;
@@ -651,10 +881,13 @@ module crs_ref_model;
         group = flight[port].race_group;
 
       if (is_ring(port) && out_port >= 2) begin
-        out = flight[port].has_tag ? strip_tag(body, flight[port].vlan) : body;
-        add_item(out_port, port, out, error, 0, group);
+        out = flight[port].has_tag ? strip_tag(stored, flight[port].vlan) : stored;
+        add_item(out_port, port, out, error || over, 0, group);
       end else if (is_ring(port) || out_port >= 2) begin
-        add_item(out_port, port, body, error, held, group);
+        // Interface, Egress editing: the interlink and host outputs pad to 60 bytes.
+        out = stored;
+        if (out_port >= 2) while (out.size() < MIN_FRAME) out.push_back(8'h00);
+        add_item(out_port, port, out, error || over, held, group);
       end else begin
         padded = body;
         while (padded.size() < MIN_FRAME) padded.push_back(8'h00);
@@ -689,7 +922,7 @@ module crs_ref_model;
           end
         end
       end
-      if (group == 0) begin
+      if (group == 0 && flight[port].either == 0) begin
         count[64+8*out_port+TX_FRAMES]++;
         if (items[items.size()-1].error) count[64+8*out_port+TX_ERR]++;
       end
@@ -702,6 +935,21 @@ module crs_ref_model;
   function automatic void forget_proxy(bit [47:0] mac);
     proxy_seq.delete(mac);
     proxy_provisional.delete(mac);
+  endfunction
+
+  // Item compare with a tolerance on an inserted sequence number
+  function automatic bit item_matches(int index, bytes_t frame, bit error);
+    bit [15:0] seen;
+    bit [15:0] want;
+    int at;
+    if (items[index].error != error || items[index].data.size() != frame.size()) return 0;
+    at = items[index].seq_at;
+    if (at < 0) return items[index].data == frame;
+    foreach (frame[k]) if ((k < at || k > at + 1) && frame[k] != items[index].data[k]) return 0;
+    seen = {frame[at], frame[at+1]};
+    want = {items[index].data[at], items[index].data[at+1]};
+    return 16'(seen - want) <= 16'(items[index].seq_up) ||
+        16'(want - seen) <= 16'(items[index].seq_down);
   endfunction
 
   // Counts a group's TX once it is known which copy went out

@@ -211,6 +211,7 @@ module crs_tb;
   initial port_count = 4;
 
   always @(posedge clk) begin
+    u_model.now = cycle;
     for (int p = 0; p < port_count; p++) begin
       if (!rst_n) begin
         in_frame[p].delete();
@@ -495,9 +496,10 @@ module crs_tb;
   endfunction
 
   // REGISTER ACCESS
-  task automatic reg_write(bit [11:0] address, bit [31:0] data, bit [1:0] resp = 2'b00);
+  task automatic reg_write(bit [11:0] address, bit [31:0] data, bit [1:0] resp = 2'b00,
+                           bit [3:0] strobe = 4'hF);
     phase = $sformatf("register write 0x%03h", address);
-    u_axil.write(address, data, resp);
+    u_axil.write(address, data, resp, strobe);
   endtask
 
   task automatic reg_read(bit [11:0] address, output bit [31:0] data, input bit [1:0] resp = 2'b00);
@@ -571,6 +573,62 @@ module crs_tb;
     rst_n <= 1'b1;
     reset_release = cycle;
   endtask
+
+  // Reset with the sources left running, so that every input holds a beat
+  // with tvalid high for the whole reset. The reset starts in a cycle in which
+  // every input offers a beat.
+  task automatic apply_reset_held(int length);
+    longint limit;
+    limit = cycle + 4000;
+    phase = "lining up the inputs for reset";
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!(in_tvalid[0] && in_tvalid[1] && in_tvalid[2] && in_tvalid[3]) && cycle < limit);
+    if (cycle >= limit) fail("the inputs never offered a beat in the same cycle");
+    for (int p = 0; p < 4; p++)
+      if (source_pending(p) == 0) fail($sformatf("input %0d was idle when reset came", p));
+    reset_cycles_checked = 0;
+    reset_held = 1;
+    rst_n = 1'b0;
+    init_seen = -1;
+    first_status = -1;
+    walk_checked = 0;
+    repeat (length) @(posedge clk);
+    u_model.reset_state();
+    g_port[0].u_source.drop_queued();
+    g_port[1].u_source.drop_queued();
+    g_port[2].u_source.drop_queued();
+    g_port[3].u_source.drop_queued();
+    #1;
+    rst_n = 1'b1;
+    reset_release = cycle - 1;
+    reset_held = 0;
+    if (reset_cycles_checked != length)
+      fail($sformatf("%0d reset cycles checked, %0d applied", reset_cycles_checked, length));
+  endtask
+
+  // RESET CYCLE CHECK
+  int reset_cycles_checked;
+  bit reset_held;
+
+  initial reset_held = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_held) begin
+      reset_cycles_checked++;
+      for (int p = 0; p < 4; p++) begin
+        if (in_tready[p] !== 1'b0)
+          fail($sformatf("input %0d tready high in reset cycle %0d", p, reset_cycles_checked));
+        if (out_tvalid[p] !== 1'b0)
+          fail($sformatf("output %0d tvalid high in reset cycle %0d", p, reset_cycles_checked));
+        if (in_tvalid[p] !== 1'b1)
+          fail($sformatf("input %0d dropped tvalid in reset cycle %0d", p, reset_cycles_checked));
+      end
+      if (axil_bvalid !== 1'b0 || axil_rvalid !== 1'b0)
+        fail($sformatf("AXI4-Lite response in reset cycle %0d", reset_cycles_checked));
+    end
+  end
 
   // INIT WALK TIMING
   // Cycles are counted from the first cycle out of reset, which ends at the
@@ -647,7 +705,7 @@ module crs_tb;
         if (u_model.items[i].matched || u_model.items[i].out_port != port) continue;
         if (u_model.items[i].epoch != epochs[f]) continue;
         if (u_model.items[i].group != 0 && group_done.exists(u_model.items[i].group)) continue;
-        if (u_model.items[i].data == frames[f] && u_model.items[i].error == errors[f]) begin
+        if (u_model.item_matches(i, frames[f], errors[f])) begin
           found = i;
           break;
         end
@@ -1010,6 +1068,7 @@ module crs_tb;
         continue;
       end
       if (u_model.items[i].epoch != u_model.resets) continue;
+      if (u_model.items[i].either != 0) continue;
       if (!u_model.items[i].optional) begin
         fail($sformatf(
              "port %0d missing frame from input %0d (tuser %0d): %s",
@@ -1025,6 +1084,11 @@ module crs_tb;
       missing[u_model.items[i].out_port]++;
       if (u_model.items[i].error) missing_error[u_model.items[i].out_port]++;
     end
+
+    resolve_eithers();
+    if (u_model.age_ambiguous != 0)
+      fail($sformatf("%0d table lookups fell within a tick of a forget time", u_model.age_ambiguous
+           ));
 
     $display("queue drops at outputs A, B, interlink, host: %0d %0d %0d %0d", missing[0],
              missing[1], missing[2], missing[3]);
@@ -1058,6 +1122,49 @@ module crs_tb;
     else $display("TEST FAILED %s: %s", test_name, first_failure);
     $finish(0);
   endtask
+
+  // MODE RACE OUTCOMES
+  // A frame decided while MODE changed must show exactly the outputs of one of
+  // its two decisions. Its counters follow the decision that was taken.
+  function automatic void resolve_eithers();
+    bit [3:0] seen[int];
+    int old_count;
+    old_count = 0;
+    foreach (u_model.items[i]) begin
+      if (u_model.items[i].either == 0 || u_model.items[i].epoch != u_model.resets) continue;
+      if (!seen.exists(u_model.items[i].either)) seen[u_model.items[i].either] = 0;
+      if (u_model.items[i].matched) begin
+        seen[u_model.items[i].either][u_model.items[i].out_port] = 1'b1;
+        u_model.count_group_tx(u_model.items[i].out_port, u_model.items[i].error);
+      end
+    end
+    foreach (u_model.eithers[e]) begin
+      bit [3:0] outputs;
+      outputs = seen.exists(e + 1) ? seen[e+1] : 4'b0000;
+      if (outputs == u_model.eithers[e].new_mask) begin
+        if (u_model.eithers[e].new_drop)
+          u_model.count[16*u_model.eithers[e].port+`CRS_EV_MODE_DROP]++;
+      end else if (outputs == u_model.eithers[e].alt_mask) begin
+        old_count++;
+        if (u_model.eithers[e].alt_drop)
+          u_model.count[16*u_model.eithers[e].port+`CRS_EV_MODE_DROP]++;
+      end else begin
+        fail($sformatf(
+             "frame from input %0d in a mode race left on outputs %04b, old mode %04b, new %04b",
+             u_model.eithers[e].port,
+             outputs,
+             u_model.eithers[e].alt_mask,
+             u_model.eithers[e].new_mask
+             ));
+      end
+    end
+    if (u_model.eithers.size() != 0)
+      $display(
+          "mode race: %0d frames decided either way, %0d of them under the old mode",
+          u_model.eithers.size(),
+          old_count
+      );
+  endfunction
 
   function automatic void check_sink(int port, int errors, string first, int markers,
                                      int early_beats);

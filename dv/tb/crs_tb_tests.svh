@@ -780,6 +780,330 @@ task automatic test_smoke();
   send(PORT_HOST, make_frame(MCAST, OWN_MAC, 60));
 endtask
 
+// RESET WITH THE SOURCES RUNNING
+task automatic reset_held_round(int length);
+  longint start;
+  start = cycle + 10;
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(80), take_seq(node_mac(80)), 1200), 0, start);
+  send(PORT_B, ring_frame(PORT_B, UNKNOWN_1, node_mac(81), take_seq(node_mac(81)), 1100), 0, start);
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 1000), 0, start);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 1300), 0, start);
+  random_traffic(2, start + 4000, 1500);
+  wait_cycles(600 + $urandom_range(600));
+  apply_reset_held(length);
+  configure();
+  drain();
+  learn_tables(1, 1);
+  random_traffic(3, cycle + 10, 1500);
+  drain();
+endtask
+
+task automatic test_reset_sources_active();
+  learn_tables(1, 1);
+  random_traffic(2, cycle + 10, 1500);
+  drain(200);
+  reset_held_round(6);
+  reset_held_round(1);
+endtask
+
+// REGISTER BYTE STROBES
+function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
+  bit [31:0] mask;
+  for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+  return mask;
+endfunction
+
+task automatic test_registers_wstrb();
+  bit [11:0] addresses[$];
+  bit [31:0] fields[bit [11:0]];
+  bit [31:0] current[bit [11:0]];
+  bit [31:0] value;
+  bit [31:0] data;
+  bit [31:0] expected;
+  bit [11:0] address;
+  bit [3:0] strobe;
+
+  // Field widths and the values left by bring-up
+  fields[`CRS_REG_MODE] = 32'h0000_0003;
+  fields[`CRS_REG_MAC_LO] = 32'hFFFF_FFFF;
+  fields[`CRS_REG_MAC_HI] = 32'h0000_FFFF;
+  fields[`CRS_REG_NET_ID] = 32'h0000_0007;
+  fields[`CRS_REG_SUP_DA] = 32'h0000_00FF;
+  fields[`CRS_REG_NODE_FORGET] = 32'h0000_FFFF;
+  fields[`CRS_REG_HIST_FORGET] = 32'h0000_FFFF;
+  fields[`CRS_REG_PROXY_FORGET] = 32'h0000_FFFF;
+  fields[`CRS_REG_REBOOT] = 32'h0000_FFFF;
+  fields[`CRS_REG_SUP_INTERVAL] = 32'h0000_FFFF;
+  fields[`CRS_REG_MAXF_EXP] = 32'h0000_0FFF;
+  fields[`CRS_REG_MAXF_NORM] = 32'h0000_0FFF;
+  fields[`CRS_REG_QUOTA_EXP] = 32'h0000_01FF;
+  fields[`CRS_REG_QUOTA_NORM] = 32'h0000_01FF;
+  fields[`CRS_REG_IRQ_ENABLE] = 32'h0000_007F;
+  fields[`CRS_REG_TICK] = 32'hFFFF_FFFF;
+  current[`CRS_REG_MODE] = 32'h3;
+  current[`CRS_REG_MAC_LO] = OWN_MAC[31:0];
+  current[`CRS_REG_MAC_HI] = {16'd0, OWN_MAC[47:32]};
+  current[`CRS_REG_NET_ID] = {29'd0, NET_ID};
+  current[`CRS_REG_SUP_DA] = 0;
+  current[`CRS_REG_NODE_FORGET] = 60000;
+  current[`CRS_REG_HIST_FORGET] = 400;
+  current[`CRS_REG_PROXY_FORGET] = 60000;
+  current[`CRS_REG_REBOOT] = 0;
+  current[`CRS_REG_SUP_INTERVAL] = 2000;
+  current[`CRS_REG_MAXF_EXP] = 1536;
+  current[`CRS_REG_MAXF_NORM] = 1536;
+  current[`CRS_REG_QUOTA_EXP] = 64;
+  current[`CRS_REG_QUOTA_NORM] = 192;
+  current[`CRS_REG_IRQ_ENABLE] = 0;
+  current[`CRS_REG_TICK] = 333000;
+  foreach (fields[a]) addresses.push_back(a);
+
+  // Partial writes and reads at any byte offset
+  foreach (addresses[r]) begin
+    bit [31:0] original;
+    original = current[addresses[r]];
+    reg_read(addresses[r] | 12'($urandom_range(3)), value);
+    if (value != original)
+      fail($sformatf(
+           "register 0x%03h reads 0x%08h before the test, 0x%08h expected",
+           addresses[r],
+           value,
+           original
+           ));
+    for (int k = 0; k < 10; k++) begin
+      strobe = k == 0 ? 4'b0000 : k < 5 ? 4'b0001 << (k - 1) : 4'($urandom);
+      data   = $urandom;
+      // Keep the supervision interval and the tick long, so that no supervision frame is sent
+      if (addresses[r] == `CRS_REG_SUP_INTERVAL) data[15:14] = 2'b11;
+      if (addresses[r] == `CRS_REG_TICK) data[23:16] = data[23:16] | 8'h01;
+      address = addresses[r] | 12'($urandom_range(3));
+      reg_write(address, data, 2'b00, strobe);
+      expected = ((current[addresses[r]] & ~strobe_mask(strobe)) | (data & strobe_mask(strobe))) &
+          fields[addresses[r]];
+      current[addresses[r]] = expected;
+      if (addresses[r] == `CRS_REG_IRQ_ENABLE) begin
+        wait_cycles(3);
+        if (irq != (expected[`CRS_IRQ_INIT_DONE] || expected[`CRS_IRQ_RX_ERROR]))
+          fail($sformatf("irq %0b with IRQ_ENABLE 0x%02h and INIT_DONE, RX_ERROR set", irq, expected
+               ));
+      end
+      reg_read(addresses[r] | 12'($urandom_range(3)), value);
+      if (value != expected)
+        fail($sformatf(
+             "register 0x%03h reads 0x%08h after 0x%08h with wstrb %04b at 0x%03h, 0x%08h expected",
+             addresses[r],
+             value,
+             data,
+             strobe,
+             address,
+             expected
+             ));
+    end
+    reg_write(addresses[r] | 12'($urandom_range(3)), original);
+    current[addresses[r]] = original;
+  end
+  wait_cycles(3);
+  if (irq) fail("irq high after IRQ_ENABLE was cleared");
+
+  // Read-only and unmapped addresses refuse every strobe
+  reg_write(`CRS_REG_ID | 12'd2, 32'hFFFF_FFFF, 2'b10, 4'b0100);
+  reg_write(`CRS_REG_VERSION | 12'd1, 32'h0, 2'b10, 4'b0001);
+  reg_write(`CRS_REG_STATUS | 12'd3, 32'h0, 2'b10, 4'b1000);
+  reg_write(`CRS_REG_COUNTER + 12'd1, 32'hFFFF_FFFF, 2'b10, 4'b0011);
+  reg_write(12'h0F1, 32'hFFFF_FFFF, 2'b10, 4'b0010);
+  reg_read(`CRS_REG_ID | 12'd3, value);
+  if (value != `CRS_ID_VALUE) fail($sformatf("ID reads 0x%08h at offset 3", value));
+  reg_read(`CRS_REG_VERSION | 12'd2, value);
+  if (value != `CRS_VERSION_VALUE) fail($sformatf("VERSION reads 0x%08h at offset 2", value));
+  reg_read(`CRS_REG_STATUS | 12'd1, value);
+  if (value != 32'h1) fail($sformatf("STATUS reads 0x%08h", value));
+  reg_read(`CRS_REG_COUNTER + 12'd1 + 12'(4 * `CRS_EV_RX_TRUNC), value);
+  if (value != u_model.count[`CRS_EV_RX_TRUNC])
+    fail($sformatf(
+         "RX_TRUNC[0] reads %0d at offset 1, model %0d", value, u_model.count[`CRS_EV_RX_TRUNC]));
+
+  // Write one to clear, byte by byte
+  reg_read(`CRS_REG_IRQ_STATUS | 12'd2, value);
+  if (value != 32'h60) fail($sformatf("IRQ_STATUS 0x%08h before the clears, 0x60 expected", value));
+  reg_write(`CRS_REG_IRQ_STATUS | 12'd1, 32'hFFFF_FFFF, 2'b00, 4'b1110);
+  reg_read(`CRS_REG_IRQ_STATUS, value);
+  if (value != 32'h60) fail($sformatf("IRQ_STATUS 0x%08h after a clear without byte 0", value));
+  irq_cleared = 1;
+  reg_write(`CRS_REG_IRQ_STATUS | 12'd3, 32'hFFFF_FF20, 2'b00, 4'b0001);
+  reg_read(`CRS_REG_IRQ_STATUS | 12'd1, value);
+  if (value != 32'h40) fail($sformatf("IRQ_STATUS 0x%08h after clearing RX_ERROR", value));
+  reg_write(`CRS_REG_IRQ_STATUS, 32'h0000_0000, 2'b00, 4'b1111);
+  reg_read(`CRS_REG_IRQ_STATUS, value);
+  if (value != 32'h40) fail($sformatf("IRQ_STATUS 0x%08h after writing zeros", value));
+  reg_write(`CRS_REG_IRQ_STATUS | 12'd2, 32'h0000_00FF, 2'b00, 4'b0001);
+  reg_read(`CRS_REG_IRQ_STATUS, value);
+  if (value != 32'h0) fail($sformatf("IRQ_STATUS 0x%08h after clearing every bit", value));
+
+  // Frames still pass with the restored configuration
+  learn_tables(1, 1);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 80));
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(3), 16'd1, 90));
+endtask
+
+// MODE WRITES UNDER TRAFFIC
+// Headers from the margin before the write to its response may take either mode
+task automatic set_mode_racing(bit [1:0] mode, int margin = 32);
+  u_model.alt_ring_on = u_model.ring_on;
+  u_model.alt_redbox_on = u_model.redbox_on;
+  u_model.ring_on = mode[0];
+  u_model.redbox_on = mode[1];
+  u_model.mode_window = 1;
+  wait_cycles(margin);
+  reg_write(`CRS_REG_MODE, {30'd0, mode});
+  u_model.mode_window = 0;
+endtask
+
+function automatic void mode_traffic(longint start);
+  bit [47:0] ring_das [4];
+  bit [47:0] inter_das[3];
+  bit [47:0] host_das [4];
+  bit [47:0] a;
+  bit [47:0] b;
+  ring_das = '{MCAST, UNKNOWN_1, proxy_mac(1), OWN_MAC};
+  inter_das = '{UNKNOWN_2, MCAST, OWN_MAC};
+  host_das = '{MCAST, node_mac(1), proxy_mac(1), UNKNOWN_1};
+  a = node_mac(110);
+  b = node_mac(111);
+  send(PORT_A, ring_frame(
+       PORT_A, ring_das[$urandom_range(3)], a, take_seq(a), 60 + $urandom_range(40)), 0, start);
+  send(PORT_B, ring_frame(
+       PORT_B, ring_das[$urandom_range(3)], b, take_seq(b), 60 + $urandom_range(40)), 0, start + 3);
+  send(PORT_INTER, make_frame(
+       inter_das[$urandom_range(
+           2
+       )],
+       proxy_mac(
+           1
+       ),
+       60 + $urandom_range(
+           40
+       ),
+       $urandom_range(
+           1) ? 16'h0800 : 16'h88CC
+       ), 0, start + 6);
+  send(PORT_HOST, make_frame(host_das[$urandom_range(3)], OWN_MAC, 60 + $urandom_range(40)), 0,
+       start + 9);
+endfunction
+
+task automatic test_mode_mid_traffic();
+  // Every ordered pair of modes once, starting from the reset mode
+  bit [1:0] modes[17] = '{3, 0, 0, 1, 0, 2, 0, 3, 1, 1, 2, 1, 3, 2, 2, 3, 3};
+  longint start;
+  longint write_at;
+  learn_tables(1, 1);
+  for (int m = 1; m < 17; m++) begin
+    start = cycle + 20;
+    mode_traffic(start);
+    mode_traffic(start + 1000);
+    // Byte 23 comes about 61 cycles after byte 0 at line rate
+    write_at = start - 11 + $urandom_range(60);
+    while (cycle < write_at) @(posedge clk);
+    set_mode_racing(modes[m]);
+    while (cycle < start + 2200) @(posedge clk);
+  end
+  drain();
+  if (u_model.eithers.size() == 0) fail("no frame met a mode write");
+endtask
+
+// CLASS MAXIMUM FRAME SIZE
+task automatic test_oversize_class();
+  longint start;
+  learn_tables(1, 1);
+  reg_write(`CRS_REG_MAXF_NORM, 32'd100);
+  u_model.maxf_normal = 100;
+  start = cycle + 10;
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(120), 16'd1, 60), 0, start);
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(120), 16'd2, 100), 0, start + 1000);
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(120), 16'd3, 200), 0, start + 2000);
+  send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, node_mac(120), 16'd4, 600), 0, start + 3000);
+  send(PORT_B, ring_frame(PORT_B, MCAST, node_mac(121), 16'd1, 300, 16'h0800, 1), 0, start + 500);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 200), 0, start + 600);
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 90), 0, start + 4000);
+  send(PORT_INTER, make_frame(MCAST, proxy_mac(1), 300, 16'h88CC), 0, start + 1500);
+  send(PORT_INTER, make_frame(UNKNOWN_2, proxy_mac(1), 60), 0, start + 5000);
+  drain();
+
+  // Back to the reset maximum, so that the same long frames pass whole
+  reg_write(`CRS_REG_MAXF_NORM, 32'd1536);
+  u_model.maxf_normal = 1536;
+  send(PORT_A, ring_frame(PORT_A, MCAST, node_mac(120), 16'd5, 600));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 200));
+endtask
+
+// AGING OF HISTORY AND NODE ENTRIES
+// One tick is 32 cycles, a history entry lives 20 ticks and a node 40.
+task automatic test_aging();
+  bit [47:0] s;
+  bit [47:0] n;
+  bytes_t frame;
+  reg_write(`CRS_REG_SUP_INTERVAL, 32'd30000);
+  reg_write(`CRS_REG_PROXY_FORGET, 32'd30000);
+  reg_write(`CRS_REG_HIST_FORGET, 32'd20);
+  reg_write(`CRS_REG_NODE_FORGET, 32'd40);
+  reg_write(`CRS_REG_TICK, 32'd32);
+  u_model.tick_cycles = 32;
+  u_model.hist_forget = 20;
+  u_model.node_forget = 40;
+  s = node_mac(130);
+  n = node_mac(131);
+
+  // Repeated sequence number within the forget time is a duplicate
+  frame = ring_frame(PORT_A, MCAST, s, 16'd1000);
+  send(PORT_A, frame);
+  send(PORT_A, frame, 0, cycle + 300);
+  send(PORT_B, twin_of(frame), 0, cycle + 500);
+  wait_source_idle(PORT_A);
+  wait_source_idle(PORT_B);
+
+  // After it the entry is gone and the same frame passes again
+  wait_cycles(1500);
+  send(PORT_A, frame);
+  wait_source_idle(PORT_A);
+
+  // A sequence far behind the old window is new once the entry is forgotten
+  wait_cycles(1500);
+  send(PORT_B, ring_frame(PORT_B, MCAST, s, 16'd10));
+  send(PORT_A, ring_frame(PORT_A, MCAST, s, 16'd10), 0, cycle + 400);
+  drain(300);
+
+  // A ring node learned, then forgotten
+  send(PORT_B, ring_frame(PORT_B, UNKNOWN_1, n, 16'd1));
+  wait_source_idle(PORT_B);
+  wait_cycles(100);
+  send(PORT_HOST, make_frame(n, OWN_MAC, 70));
+  send(PORT_A, ring_frame(PORT_A, n, node_mac(132), 16'd1, 64), 0, cycle + 200);
+  drain(200);
+  wait_cycles(2500);
+  send(PORT_HOST, make_frame(n, OWN_MAC, 72));
+  send(PORT_A, ring_frame(PORT_A, n, node_mac(132), 16'd2, 66), 0, cycle + 200);
+  drain(300);
+endtask
+
+// HOST FRAMES TO OUR OWN MAC
+task automatic test_host_da_own();
+  learn_tables(2, 1);
+  send(PORT_HOST, make_frame(OWN_MAC, OWN_MAC, 60));
+  send(PORT_HOST, make_frame(OWN_MAC, OWN_MAC, 100, 16'h86DD));
+  send(PORT_HOST, make_frame(OWN_MAC, OWN_MAC, 300, 16'h88CC));
+  send(PORT_HOST, make_frame(OWN_MAC, OWN_MAC, 80, 16'h0800, 0, 0, 0, NET_ID, 1));
+  send(PORT_HOST, make_frame(OWN_MAC, OWN_MAC, 60, 16'h0806));
+  send(PORT_HOST, make_frame(node_mac(1), OWN_MAC, 64));
+  send(PORT_HOST, make_frame(OWN_MAC, FOREIGN, 64));
+endtask
+
+// SHORT HOST FRAMES TO THE INTERLINK
+task automatic test_host_short_inter();
+  learn_tables(1, 1);
+  send(PORT_HOST, make_frame(OWN_MAC, OWN_MAC, 40, 16'h0806));
+  send(PORT_HOST, make_frame(MCAST, OWN_MAC, 30, 16'h0806));
+  send(PORT_HOST, make_frame(proxy_mac(1), OWN_MAC, 50));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -808,6 +1132,13 @@ task automatic run_test(string name);
     "random_dense": test_random(1);
     "proxy_full": test_proxy_full();
     "node_full": test_node_full();
+    "reset_sources_active": test_reset_sources_active();
+    "registers_wstrb": test_registers_wstrb();
+    "mode_mid_traffic": test_mode_mid_traffic();
+    "oversize_class": test_oversize_class();
+    "aging": test_aging();
+    "host_da_own": test_host_da_own();
+    "host_short_inter": test_host_short_inter();
     default: fail("no such test");
   endcase
 endtask
