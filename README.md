@@ -1,0 +1,97 @@
+# Cornsilk-RedBox
+
+Cornsilk-RedBox is a cut-through HSR RedBox forwarding engine (IEC 62439-3). It joins a
+non-redundant interlink LAN and a local host to a zero-recovery-time HSR ring through two 1 Gb/s
+ring ports. Every port is an 8-bit AXI4-Stream pair on one 333 MHz clock, and firmware drives the
+block through a 32-bit AXI4-Lite slave. The RTL is hand-written Verilog-2005 and targets ASAP7.
+
+```
+ s_ring_a -> ingress 0 --+                                 +-> queue 0 -> editor 0 -> m_ring_a
+ s_ring_b -> ingress 1 --+--- header / end-of-frame ops ---+   (16 KiB, express + normal)
+ s_inter  -> ingress 2 --+            |                    +-> queue 1 -> editor 1 -> m_ring_b
+ s_host   -> ingress 3 --+      lookup engine              +-> queue 2 -> editor 2 -> m_inter
+                   |        fixed HSR rules                +-> queue 3 -> editor 3 -> m_host
+                   |        sequence history table              ^
+                   |        node and proxy tables               |
+                   +---- 32-bit words ----> 4x4 calendar crossbar
+ s_axil <-> registers, counters, interrupts (irq)
+```
+
+## Features
+
+- Four ports: ring A, ring B, interlink and host, 8-bit AXI4-Stream with a bad-FCS flag in `tuser`.
+- Ingress parsing of the first 24 bytes, HSR tag, path and LSDU size checks, runt drop, truncation
+  past 1,536 bytes, and length prediction for interlink IPv4, IPv6, ARP, GOOSE, SV, PTP and 802.3
+  frames so that they cut through with a correct LSDU size.
+- A shared lookup engine with one op every other cycle and the decision 7 cycles after issue,
+  applying the fixed HSR forwarding rules, the mode bits and the reboot interval.
+- Sequence history table of 4 x 256 skewed slots and an 8-entry stash, three 64-bit bitmaps per
+  source (forward, interlink, host), a fixed 8-stage read-modify-write pipeline with full bypass,
+  per-port pending records committed or cleared at the frame's end, and an aging sweep.
+- Node table (256 entries in 4 x 128 slots) and proxy table (512 entries in 4 x 256 slots) with
+  learning, per-proxy sequence counters seeded from our own counter, and provisional proxies.
+- A 4x4 crossbar on a fixed Latin-square calendar, 2.7 times line rate per pair, with no arbitration.
+- Per output, 16 KiB of paged buffer with express and normal queues, page quotas, admission by
+  reservation, cut-through for frames that may leave early and store-and-forward for the rest.
+  Admission results go back to the history, so a refused output never costs a twin.
+- Egress editors for tag insertion, removal, padding, error marking and prediction mismatch, and a
+  reset marker beat on every output after reset.
+- AXI4-Lite registers, 112 event counters and a level interrupt.
+
+The interface is specified in [doc/interface.rst](doc/interface.rst). The microarchitecture is in
+[doc/architecture.rst](doc/architecture.rst), and the review of the plan in
+[doc/design_review.rst](doc/design_review.rst). The C register header is
+[sw/crs_regs.h](sw/crs_regs.h).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, the include file `crs_defs.vh`, the file lists `crs_redbox.f` (synthesis) and `sim_models.f` (our own simulation models of the ASAP7 fakeram macros in `rtl/macros/`), lint waivers |
+| `dv/` | testbenches, BFMs, reference model, bound checkers, test lists, scapy cases in `dv/tests/cases/`, mutation scripts and table |
+| `model/` | Murphi models of duplicate discard and of the history pipeline |
+| `formal/` | SymbiYosys proof of the history pipeline |
+| `syn/` | flow configuration and constraints |
+| `sw/` | C register header |
+| `doc/` | specification, microarchitecture and design review |
+
+## Building and testing
+
+The test command is `bash .ci/run`. It installs the Debian packages it needs (`tshark`, `rumur`,
+`python3-scapy`), checks for the tools of the machine image (Verilator 5.052, Yosys with
+`read_slang`, slang, sby, Icarus Verilog), and runs these targets:
+
+| Target | Runs | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build, each waiver with its reason in `rtl/lint_waivers.vlt` | yes |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net | yes |
+| `make test` | builds every bench once and runs every line of `dv/tests/*.list` with assertions on, from random initial state, and checks every output pcap with tshark | yes |
+| `make mutants` | runs the mutants of `dv/mutants/mutants.tsv` against their tests | yes |
+| `make formal` | SymbiYosys proof of the history pipeline at small sizes | no |
+| `make model` | Murphi models through rumur | no |
+| `make synth` | ASAP7 synthesis with the slang frontend and OpenSTA at the slow corner | no |
+| `make pnr` | the stock OpenROAD flow through routing, unit by unit with `TOP=` and `RTL_LIST=` | no |
+
+CI prints one line per check and ends with `N passed, N failed`. Test logs are in
+`build/test/<bench>_<test>_<seed>/`, and tests listed in `dv/tests/known_issues.list` run without
+failing CI.
+
+## Measured results
+
+Latency is measured from byte 0 accepted at an input to byte 0 offered at an output, at line rate
+with the output idle. The target is 96 cycles.
+
+| Path | Measured (cycles) | Target | Measured by |
+|---|---|---|---|
+| ring to ring | 78 to 80 | 96 | `make test` (`latency_ring`) |
+| ring to interlink | 79 | 96 | `make test` (`latency_ring`) |
+| ring to host | 80 | 96 | `make test` (`latency_ring`) |
+| interlink to ring, predicted types | 80 | 96 | `make test` (`latency_inter_ring`) |
+| interlink to ring, unknown length, 66 / 306 / 1,006 bytes out | 168 / 808 / 2,676 | 96, known miss | `make test` (`latency_inter_ring`) |
+| host to ring, 66 / 506 bytes out | 170 / 1,343 | held by design | `make test` (`latency_inter_ring`) |
+
+RESULTS_MORE
+
+## Known issues
+
+KNOWN_ISSUES
