@@ -227,7 +227,8 @@ Our sequence counters restart after reset. For ``REBOOT`` ticks after reset, fra
 originates (host frames, interlink frames and supervision frames) are kept off A and B, so that the
 other nodes have forgotten our old sequence numbers before we send new ones. ``STATUS.reboot_active``
 is high during the interval. A write to ``REBOOT`` applies at once, so a value at or below the
-ticks already passed ends the interval. A frame left with no output by it is counted ``REBOOT_DROP``. Frames
+ticks already passed ends the interval. The interval runs once after each reset, and a write after
+it has ended does not start it again. A frame left with no output by it is counted ``REBOOT_DROP``. Frames
 taking no ring port are unaffected, and no sequence number is taken for a frame kept off the ring.
 
 Classifier
@@ -344,7 +345,8 @@ ports seen (A, B), last seen on A and on B, and A and B frame counts. A good tag
 is neither removed as our own nor dropped by the mode learns or refreshes its SA at its end and
 counts on its arrival port, duplicates included. A new node is refused when the table holds 256 live nodes, or when its four candidate slots and the
 8-entry stash are all taken, and every refused learning attempt is counted ``NODE_REFUSED``. A node not seen
-for ``NODE_FORGET`` ticks is removed. A frame forwarded at most once stops where its two copies
+for ``NODE_FORGET`` ticks is removed. An entry past its forget time still counts toward the 256 or
+512 live entries until the aging sweep removes it, which takes at most one sweep pass. A frame forwarded at most once stops where its two copies
 meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
 port only.
 
@@ -593,6 +595,11 @@ changes nothing (a read of an unmapped address returns 0).
      - RW
      - 2,000
      - bits 15:0, supervision interval in ticks
+   * - 0x038
+     - ``HIST_STASH``
+     - RO
+     - 0
+     - bits 3:0 live entries in the history stash, bits 11:8 the most seen since reset
    * - 0x040
      - ``MAXF_EXP``
      - RW
