@@ -2,52 +2,53 @@
 `include "crs_defs.vh"
 
 module crs_csr (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input  wire                         clk,
+    input  wire                         rst_n,
     // Address bits 1:0 and the protection attributes are ignored. Every access is to a whole
     // aligned word and every register is open to every master.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`CRS_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  wire [                 2:0] s_axil_awprot,
+    input  wire [ `CRS_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                  2:0] s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        s_axil_awvalid,
-    output wire                        s_axil_awready,
-    input  wire [                31:0] s_axil_wdata,
-    input  wire [                 3:0] s_axil_wstrb,
-    input  wire                        s_axil_wvalid,
-    output wire                        s_axil_wready,
-    output wire [                 1:0] s_axil_bresp,
-    output wire                        s_axil_bvalid,
-    input  wire                        s_axil_bready,
+    input  wire                         s_axil_awvalid,
+    output wire                         s_axil_awready,
+    input  wire [                 31:0] s_axil_wdata,
+    input  wire [                  3:0] s_axil_wstrb,
+    input  wire                         s_axil_wvalid,
+    output wire                         s_axil_wready,
+    output wire [                  1:0] s_axil_bresp,
+    output wire                         s_axil_bvalid,
+    input  wire                         s_axil_bready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`CRS_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  wire [                 2:0] s_axil_arprot,
+    input  wire [ `CRS_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                  2:0] s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                        s_axil_arvalid,
-    output wire                        s_axil_arready,
-    output wire [                31:0] s_axil_rdata,
-    output wire [                 1:0] s_axil_rresp,
-    output wire                        s_axil_rvalid,
-    input  wire                        s_axil_rready,
-    input  wire                        init_done,
-    input  wire                        reboot_active,
-    input  wire [       `CRS_EV_N-1:0] ev,
-    output wire [                47:0] cfg_own_mac,
-    output wire                        cfg_ring_on,
-    output wire                        cfg_redbox_on,
-    output wire [                 2:0] cfg_net_id,
-    output wire [                 7:0] cfg_sup_da,
-    output wire [    `CRS_STAMP_W-1:0] cfg_node_forget,
-    output wire [    `CRS_STAMP_W-1:0] cfg_hist_forget,
-    output wire [    `CRS_STAMP_W-1:0] cfg_proxy_forget,
-    output wire [    `CRS_STAMP_W-1:0] cfg_reboot,
-    output wire [    `CRS_STAMP_W-1:0] cfg_sup_interval,
-    output wire [      `CRS_LEN_W-1:0] cfg_maxf_express,
-    output wire [      `CRS_LEN_W-1:0] cfg_maxf_normal,
-    output wire [    `CRS_QUOTA_W-1:0] cfg_quota_express,
-    output wire [    `CRS_QUOTA_W-1:0] cfg_quota_normal,
-    output wire                        tick,
-    output wire                        irq
+    input  wire                         s_axil_arvalid,
+    output wire                         s_axil_arready,
+    output wire [                 31:0] s_axil_rdata,
+    output wire [                  1:0] s_axil_rresp,
+    output wire                         s_axil_rvalid,
+    input  wire                         s_axil_rready,
+    input  wire                         init_done,
+    input  wire                         reboot_active,
+    input  wire [`CRS_STASH_FILL_W-1:0] hist_stash_fill,
+    input  wire [        `CRS_EV_N-1:0] ev,
+    output wire [                 47:0] cfg_own_mac,
+    output wire                         cfg_ring_on,
+    output wire                         cfg_redbox_on,
+    output wire [                  2:0] cfg_net_id,
+    output wire [                  7:0] cfg_sup_da,
+    output wire [     `CRS_STAMP_W-1:0] cfg_node_forget,
+    output wire [     `CRS_STAMP_W-1:0] cfg_hist_forget,
+    output wire [     `CRS_STAMP_W-1:0] cfg_proxy_forget,
+    output wire [     `CRS_STAMP_W-1:0] cfg_reboot,
+    output wire [     `CRS_STAMP_W-1:0] cfg_sup_interval,
+    output wire [       `CRS_LEN_W-1:0] cfg_maxf_express,
+    output wire [       `CRS_LEN_W-1:0] cfg_maxf_normal,
+    output wire [     `CRS_QUOTA_W-1:0] cfg_quota_express,
+    output wire [     `CRS_QUOTA_W-1:0] cfg_quota_normal,
+    output wire                         tick,
+    output wire                         irq
 );
 
   // RESPONSES
@@ -213,6 +214,22 @@ module crs_csr (
 
   // REGISTER VIEWS
   wire [31:0] view_status = {30'd0, reboot_active, init_done};
+
+  // HISTORY STASH FILL
+  reg [`CRS_STASH_FILL_W-1:0] stash_fill_reg;
+  reg [`CRS_STASH_FILL_W-1:0] stash_high_reg;  // high-water mark since reset
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stash_fill_reg <= {`CRS_STASH_FILL_W{1'b0}};
+      stash_high_reg <= {`CRS_STASH_FILL_W{1'b0}};
+    end else begin
+      stash_fill_reg <= hist_stash_fill;
+      if (stash_fill_reg > stash_high_reg) stash_high_reg <= stash_fill_reg;
+    end
+  end
+
+  wire [31:0] view_hist_stash = {20'd0, stash_high_reg, 4'd0, stash_fill_reg};
   wire [31:0] view_mode = {30'd0, mode_reg};
   wire [31:0] view_mac_lo = mac_reg[31:0];
   wire [31:0] view_mac_hi = {16'd0, mac_reg[47:32]};
@@ -453,6 +470,7 @@ module crs_csr (
       `CRS_REG_PROXY_FORGET: read_data = view_proxy_forget;
       `CRS_REG_REBOOT: read_data = view_reboot;
       `CRS_REG_SUP_INTERVAL: read_data = view_sup_interval;
+      `CRS_REG_HIST_STASH: read_data = view_hist_stash;
       `CRS_REG_MAXF_EXP: read_data = view_maxf_express;
       `CRS_REG_MAXF_NORM: read_data = view_maxf_normal;
       `CRS_REG_QUOTA_EXP: read_data = view_quota_express;

@@ -146,6 +146,7 @@
 `define CRS_NODE_ENTRIES 256
 `define CRS_PROXY_ENTRIES 512
 `define CRS_INIT_WALK 256  // cycles of the table init walk
+`define CRS_STASH_FILL_W 4  // live history stash entries, 0 to 8
 
 // HISTORY DIRECTIONS
 `define CRS_DIR_W 3
@@ -237,6 +238,7 @@
 `define CRS_REG_PROXY_FORGET 12'h02C
 `define CRS_REG_REBOOT 12'h030
 `define CRS_REG_SUP_INTERVAL 12'h034
+`define CRS_REG_HIST_STASH 12'h038
 `define CRS_REG_MAXF_EXP 12'h040
 `define CRS_REG_MAXF_NORM 12'h044
 `define CRS_REG_QUOTA_EXP 12'h048

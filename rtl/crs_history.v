@@ -28,7 +28,9 @@ module crs_history #(
 
     output wire ev_behind,
     output wire ev_stash_ovf,
-    output wire ev_twin_loss
+    output wire ev_twin_loss,
+
+    output wire [`CRS_STASH_FILL_W-1:0] stash_fill
 );
 
   localparam WAYS = `CRS_WAYS;
@@ -382,6 +384,7 @@ module crs_history #(
   wire move_now = s4_valid_reg && (s4_kind_reg == `CRS_HOPK_NONE);
   wire stash_hit;
   wire [STASH_W-1:0] stash_hit_index;
+  wire [STASH_W:0] stash_live_count;
   wire [ENTRY_W-1:0] stash_hit_entry;
   wire [STASH_W-1:0] stash_put_index;
   wire stash_put_live;
@@ -415,8 +418,11 @@ module crs_history #(
       .write      (stash_write),
       .write_valid(stash_write_valid),
       .write_index(stash_write_index),
-      .write_entry(stash_write_entry)
+      .write_entry(stash_write_entry),
+      .live_count (stash_live_count)
   );
+
+  assign stash_fill = stash_live_count;
 
   // A relocation moves its entry into a free or stale candidate. With all
   // four live it displaces the oldest, but only one older than the entry it

@@ -27,7 +27,9 @@ module crs_history_stash #(
     input wire               write,
     input wire               write_valid,  // low frees the entry
     input wire [INDEX_W-1:0] write_index,
-    input wire [ENTRY_W-1:0] write_entry
+    input wire [ENTRY_W-1:0] write_entry,
+
+    output reg [INDEX_W:0] live_count
 );
 
   localparam STAMP_W = 16;
@@ -141,6 +143,20 @@ module crs_history_stash #(
     if (write) begin
       entry_reg[write_index] <= write_entry;
     end
+  end
+
+  // FILL LEVEL
+  reg [INDEX_W:0] live_sum;
+
+  always @(*) begin : b_fill_sum
+    integer i;
+    live_sum = {(INDEX_W + 1) {1'b0}};
+    for (i = 0; i < STASH; i = i + 1) live_sum = live_sum + {{INDEX_W{1'b0}}, live[i]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) live_count <= {(INDEX_W + 1) {1'b0}};
+    else live_count <= live_sum;
   end
 
 endmodule

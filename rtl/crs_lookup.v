@@ -21,7 +21,8 @@ module crs_lookup (
     output wire                              init_done,
     output wire                              reboot_active,
     output wire [`CRS_NPORTS*`CRS_LEV_W-1:0] ev_port,
-    output wire [            `CRS_GEV_W-1:0] ev_global
+    output wire [            `CRS_GEV_W-1:0] ev_global,
+    output wire [     `CRS_STASH_FILL_W-1:0] hist_stash_fill
 );
 
   localparam NPORTS = `CRS_NPORTS;
@@ -159,7 +160,8 @@ module crs_lookup (
       .rsp_behind     (hist_rsp_behind),
       .ev_behind      (hist_ev_behind),
       .ev_stash_ovf   (hist_ev_stash_ovf),
-      .ev_twin_loss   (hist_ev_twin_loss)
+      .ev_twin_loss   (hist_ev_twin_loss),
+      .stash_fill     (hist_stash_fill)
   );
 
   // STAGE 1: FIRST TABLE READ

@@ -2,110 +2,111 @@
 `include "crs_defs.vh"
 
 module crs_redbox (
-    input  wire        clk,
-    input  wire        rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [7:0]  s_ring_a_tdata,
-    input  wire        s_ring_a_tvalid,
-    output wire        s_ring_a_tready,
-    input  wire        s_ring_a_tlast,
-    input  wire        s_ring_a_tuser,
+    input  wire [7:0] s_ring_a_tdata,
+    input  wire       s_ring_a_tvalid,
+    output wire       s_ring_a_tready,
+    input  wire       s_ring_a_tlast,
+    input  wire       s_ring_a_tuser,
 
-    input  wire [7:0]  s_ring_b_tdata,
-    input  wire        s_ring_b_tvalid,
-    output wire        s_ring_b_tready,
-    input  wire        s_ring_b_tlast,
-    input  wire        s_ring_b_tuser,
+    input  wire [7:0] s_ring_b_tdata,
+    input  wire       s_ring_b_tvalid,
+    output wire       s_ring_b_tready,
+    input  wire       s_ring_b_tlast,
+    input  wire       s_ring_b_tuser,
 
-    input  wire [7:0]  s_inter_tdata,
-    input  wire        s_inter_tvalid,
-    output wire        s_inter_tready,
-    input  wire        s_inter_tlast,
-    input  wire        s_inter_tuser,
+    input  wire [7:0] s_inter_tdata,
+    input  wire       s_inter_tvalid,
+    output wire       s_inter_tready,
+    input  wire       s_inter_tlast,
+    input  wire       s_inter_tuser,
 
-    input  wire [7:0]  s_host_tdata,
-    input  wire        s_host_tvalid,
-    output wire        s_host_tready,
-    input  wire        s_host_tlast,
-    input  wire        s_host_tuser,
+    input  wire [7:0] s_host_tdata,
+    input  wire       s_host_tvalid,
+    output wire       s_host_tready,
+    input  wire       s_host_tlast,
+    input  wire       s_host_tuser,
 
-    output wire [7:0]  m_ring_a_tdata,
-    output wire        m_ring_a_tvalid,
-    input  wire        m_ring_a_tready,
-    output wire        m_ring_a_tlast,
-    output wire        m_ring_a_tuser,
+    output wire [7:0] m_ring_a_tdata,
+    output wire       m_ring_a_tvalid,
+    input  wire       m_ring_a_tready,
+    output wire       m_ring_a_tlast,
+    output wire       m_ring_a_tuser,
 
-    output wire [7:0]  m_ring_b_tdata,
-    output wire        m_ring_b_tvalid,
-    input  wire        m_ring_b_tready,
-    output wire        m_ring_b_tlast,
-    output wire        m_ring_b_tuser,
+    output wire [7:0] m_ring_b_tdata,
+    output wire       m_ring_b_tvalid,
+    input  wire       m_ring_b_tready,
+    output wire       m_ring_b_tlast,
+    output wire       m_ring_b_tuser,
 
-    output wire [7:0]  m_inter_tdata,
-    output wire        m_inter_tvalid,
-    input  wire        m_inter_tready,
-    output wire        m_inter_tlast,
-    output wire        m_inter_tuser,
+    output wire [7:0] m_inter_tdata,
+    output wire       m_inter_tvalid,
+    input  wire       m_inter_tready,
+    output wire       m_inter_tlast,
+    output wire       m_inter_tuser,
 
-    output wire [7:0]  m_host_tdata,
-    output wire        m_host_tvalid,
-    input  wire        m_host_tready,
-    output wire        m_host_tlast,
-    output wire        m_host_tuser,
+    output wire [7:0] m_host_tdata,
+    output wire       m_host_tvalid,
+    input  wire       m_host_tready,
+    output wire       m_host_tlast,
+    output wire       m_host_tuser,
 
     input  wire [`CRS_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  wire [2:0]  s_axil_awprot,
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [3:0]  s_axil_wstrb,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    output wire [1:0]  s_axil_bresp,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
+    input  wire [                 2:0] s_axil_awprot,
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [                31:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    output wire [                 1:0] s_axil_bresp,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
     input  wire [`CRS_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  wire [2:0]  s_axil_arprot,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    output wire [31:0] s_axil_rdata,
-    output wire [1:0]  s_axil_rresp,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
+    input  wire [                 2:0] s_axil_arprot,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    output wire [                31:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
 
-    output wire        irq
+    output wire irq
 );
 
   // CONFIGURATION
-  wire [47:0] cfg_own_mac;
-  wire        cfg_ring_on;
-  wire        cfg_redbox_on;
-  wire [2:0]  cfg_net_id;
-  wire [7:0]  cfg_sup_da;
-  wire [`CRS_STAMP_W-1:0] cfg_node_forget;
-  wire [`CRS_STAMP_W-1:0] cfg_hist_forget;
-  wire [`CRS_STAMP_W-1:0] cfg_proxy_forget;
-  wire [`CRS_STAMP_W-1:0] cfg_reboot;
-  wire [`CRS_STAMP_W-1:0] cfg_sup_interval;
-  wire [`CRS_LEN_W-1:0] cfg_maxf_express;
-  wire [`CRS_LEN_W-1:0] cfg_maxf_normal;
-  wire [`CRS_QUOTA_W-1:0] cfg_quota_express;
-  wire [`CRS_QUOTA_W-1:0] cfg_quota_normal;
-  wire        tick;
-  wire        init_done;
-  wire        reboot_active;
+  wire [                 47:0] cfg_own_mac;
+  wire                         cfg_ring_on;
+  wire                         cfg_redbox_on;
+  wire [                  2:0] cfg_net_id;
+  wire [                  7:0] cfg_sup_da;
+  wire [     `CRS_STAMP_W-1:0] cfg_node_forget;
+  wire [     `CRS_STAMP_W-1:0] cfg_hist_forget;
+  wire [     `CRS_STAMP_W-1:0] cfg_proxy_forget;
+  wire [     `CRS_STAMP_W-1:0] cfg_reboot;
+  wire [     `CRS_STAMP_W-1:0] cfg_sup_interval;
+  wire [       `CRS_LEN_W-1:0] cfg_maxf_express;
+  wire [       `CRS_LEN_W-1:0] cfg_maxf_normal;
+  wire [     `CRS_QUOTA_W-1:0] cfg_quota_express;
+  wire [     `CRS_QUOTA_W-1:0] cfg_quota_normal;
+  wire                         tick;
+  wire                         init_done;
+  wire                         reboot_active;
+  wire [`CRS_STASH_FILL_W-1:0] hist_stash_fill;
 
   // PORT BUSES
-  wire [7:0]  s_tdata [0:`CRS_NPORTS-1];
-  wire        s_tvalid [0:`CRS_NPORTS-1];
-  wire        s_tready [0:`CRS_NPORTS-1];
-  wire        s_tlast [0:`CRS_NPORTS-1];
-  wire        s_tuser [0:`CRS_NPORTS-1];
-  wire [7:0]  m_tdata [0:`CRS_NPORTS-1];
-  wire        m_tvalid [0:`CRS_NPORTS-1];
-  wire        m_tready [0:`CRS_NPORTS-1];
-  wire        m_tlast [0:`CRS_NPORTS-1];
-  wire        m_tuser [0:`CRS_NPORTS-1];
+  wire [                  7:0] s_tdata           [0:`CRS_NPORTS-1];
+  wire                         s_tvalid          [0:`CRS_NPORTS-1];
+  wire                         s_tready          [0:`CRS_NPORTS-1];
+  wire                         s_tlast           [0:`CRS_NPORTS-1];
+  wire                         s_tuser           [0:`CRS_NPORTS-1];
+  wire [                  7:0] m_tdata           [0:`CRS_NPORTS-1];
+  wire                         m_tvalid          [0:`CRS_NPORTS-1];
+  wire                         m_tready          [0:`CRS_NPORTS-1];
+  wire                         m_tlast           [0:`CRS_NPORTS-1];
+  wire                         m_tuser           [0:`CRS_NPORTS-1];
 
   assign s_tdata[0]  = s_ring_a_tdata;
   assign s_tvalid[0] = s_ring_a_tvalid;
@@ -152,38 +153,41 @@ module crs_redbox (
   assign m_tready[3] = m_host_tready;
 
   // INTERNAL BUSES
-  wire [`CRS_NPORTS-1:0]            op_valid;
-  wire [`CRS_NPORTS-1:0]            op_ready;
-  wire [`CRS_NPORTS*`CRS_OP_W-1:0]  op_data;
-  wire [`CRS_NPORTS-1:0]            dec_valid;
-  wire [`CRS_DEC_W-1:0]             dec_data;
-  wire [`CRS_PHASE_W-1:0]           phase;
-  wire [`CRS_NPORTS-1:0]            xin_valid;
-  wire [`CRS_NPORTS*`CRS_XW_W-1:0]  xin_data;
-  wire [`CRS_NPORTS-1:0]            xout_valid;
-  wire [`CRS_NPORTS*`CRS_XW_W-1:0]  xout_data;
+  wire [            `CRS_NPORTS-1:0] op_valid;
+  wire [            `CRS_NPORTS-1:0] op_ready;
+  wire [  `CRS_NPORTS*`CRS_OP_W-1:0] op_data;
+  wire [            `CRS_NPORTS-1:0] dec_valid;
+  wire [             `CRS_DEC_W-1:0] dec_data;
+  wire [           `CRS_PHASE_W-1:0] phase;
+  wire [            `CRS_NPORTS-1:0] xin_valid;
+  wire [  `CRS_NPORTS*`CRS_XW_W-1:0] xin_data;
+  wire [            `CRS_NPORTS-1:0] xout_valid;
+  wire [  `CRS_NPORTS*`CRS_XW_W-1:0] xout_data;
   wire [`CRS_NPORTS*`CRS_PORT_W-1:0] xout_src;
-  wire [`CRS_NPORTS-1:0]            q_valid;
-  wire [`CRS_NPORTS-1:0]            q_ready;
-  wire [`CRS_NPORTS*`CRS_QW_W-1:0]  q_data;
-  wire [`CRS_NPORTS-1:0]            adm_valid;  // by egress port
-  wire [`CRS_NPORTS-1:0]            adm_refused;
+  wire [            `CRS_NPORTS-1:0] q_valid;
+  wire [            `CRS_NPORTS-1:0] q_ready;
+  wire [  `CRS_NPORTS*`CRS_QW_W-1:0] q_data;
+  wire [            `CRS_NPORTS-1:0] adm_valid;  // by egress port
+  wire [            `CRS_NPORTS-1:0] adm_refused;
   wire [`CRS_NPORTS*`CRS_PORT_W-1:0] adm_src;
 
   // EVENTS
-  wire [`CRS_NPORTS*`CRS_IEV_W-1:0] ev_ingress;
-  wire [`CRS_NPORTS*`CRS_LEV_W-1:0] ev_lookup;
-  wire [`CRS_GEV_W-1:0]             ev_global;
-  wire [`CRS_NPORTS*3-1:0]          ev_queue;
-  wire [`CRS_NPORTS*3-1:0]          ev_editor;
-  wire [`CRS_EV_N-1:0]              ev;
+  wire [ `CRS_NPORTS*`CRS_IEV_W-1:0] ev_ingress;
+  wire [ `CRS_NPORTS*`CRS_LEV_W-1:0] ev_lookup;
+  wire [             `CRS_GEV_W-1:0] ev_global;
+  wire [          `CRS_NPORTS*3-1:0] ev_queue;
+  wire [          `CRS_NPORTS*3-1:0] ev_editor;
+  wire [              `CRS_EV_N-1:0] ev;
 
   genvar p;
   genvar e;
   generate
     for (p = 0; p < `CRS_NPORTS; p = p + 1) begin : g_port
-      assign ev[`CRS_EV_IN_BASE(p)+`CRS_IEV_W-1:`CRS_EV_IN_BASE(p)] =
-          ev_ingress[p*`CRS_IEV_W+:`CRS_IEV_W];
+      assign ev[
+          `CRS_EV_IN_BASE(p)
+          +`CRS_IEV_W-1:
+          `CRS_EV_IN_BASE(p)
+          ] = ev_ingress[p*`CRS_IEV_W+:`CRS_IEV_W];
       assign ev[`CRS_EV_IN_BASE(p)+7] = 1'b0;
       assign ev[`CRS_EV_IN_BASE(p)+15:`CRS_EV_IN_BASE(p)+8] = ev_lookup[p*`CRS_LEV_W+:`CRS_LEV_W];
       assign ev[`CRS_EV_OUT_BASE(p)+`CRS_EV_TX_FRAMES] = ev_editor[p*3+0];
@@ -209,20 +213,20 @@ module crs_redbox (
           .cfg_net_id (cfg_net_id),
           .adm_valid  (adm_in_valid),
           .adm_refused(adm_refused),
-          .s_tdata   (s_tdata[p]),
-          .s_tvalid  (s_tvalid[p]),
-          .s_tready  (s_tready[p]),
-          .s_tlast   (s_tlast[p]),
-          .s_tuser   (s_tuser[p]),
-          .op_valid  (op_valid[p]),
-          .op_ready  (op_ready[p]),
-          .op_data   (op_data[p*`CRS_OP_W+:`CRS_OP_W]),
-          .dec_valid (dec_valid[p]),
-          .dec_data  (dec_data),
-          .phase     (phase),
-          .xw_valid  (xin_valid[p]),
-          .xw_data   (xin_data[p*`CRS_XW_W+:`CRS_XW_W]),
-          .ev        (ev_ingress[p*`CRS_IEV_W+:`CRS_IEV_W])
+          .s_tdata    (s_tdata[p]),
+          .s_tvalid   (s_tvalid[p]),
+          .s_tready   (s_tready[p]),
+          .s_tlast    (s_tlast[p]),
+          .s_tuser    (s_tuser[p]),
+          .op_valid   (op_valid[p]),
+          .op_ready   (op_ready[p]),
+          .op_data    (op_data[p*`CRS_OP_W+:`CRS_OP_W]),
+          .dec_valid  (dec_valid[p]),
+          .dec_data   (dec_data),
+          .phase      (phase),
+          .xw_valid   (xin_valid[p]),
+          .xw_data    (xin_data[p*`CRS_XW_W+:`CRS_XW_W]),
+          .ev         (ev_ingress[p*`CRS_IEV_W+:`CRS_IEV_W])
       );
 
       crs_egress_queue #(
@@ -290,7 +294,8 @@ module crs_redbox (
       .init_done       (init_done),
       .reboot_active   (reboot_active),
       .ev_port         (ev_lookup),
-      .ev_global       (ev_global)
+      .ev_global       (ev_global),
+      .hist_stash_fill (hist_stash_fill)
   );
 
   // CROSSBAR
@@ -330,6 +335,7 @@ module crs_redbox (
       .s_axil_rready    (s_axil_rready),
       .init_done        (init_done),
       .reboot_active    (reboot_active),
+      .hist_stash_fill  (hist_stash_fill),
       .ev               (ev),
       .cfg_own_mac      (cfg_own_mac),
       .cfg_ring_on      (cfg_ring_on),

@@ -552,9 +552,11 @@ module crs_tb_ring;
   endtask
 
   bit [31:0] counter[`CRS_EV_N];
+  bit [31:0] hist_stash;
 
   task automatic read_counters();
     for (int n = 0; n < `CRS_EV_N; n++) reg_read(12'(`CRS_REG_COUNTER + 4 * n), counter[n]);
+    reg_read(`CRS_REG_HIST_STASH, hist_stash);
   endtask
 
   function automatic int port_counter(int port, int event_index);

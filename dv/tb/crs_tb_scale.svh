@@ -288,6 +288,13 @@ function automatic void check_ring_delivery();
            intact_frames, losses, unexplained);
   $display("RING queue drops %0d, TWIN_LOSS %0d, STASH_OVF %0d (stash pressure)", queue_drops,
            global_counter(`CRS_EV_TWIN_LOSS), global_counter(`CRS_EV_STASH_OVF));
+  $display("RING history stash now %0d, high-water %0d of %0d", hist_stash[3:0], hist_stash[11:8],
+           `CRS_STASH);
+  if (hist_stash[11:8] > `CRS_STASH || hist_stash[3:0] > hist_stash[11:8] || hist_stash[31:12] != 0
+      || hist_stash[7:4] != 0)
+    fail($sformatf("HIST_STASH reads 0x%08h", hist_stash));
+  if (global_counter(`CRS_EV_STASH_OVF) != 0 && hist_stash[11:8] != `CRS_STASH)
+    fail("stash overwrites counted without a full stash");
   if (queue_drops != 0) fail($sformatf("%0d frames dropped in the egress queues", queue_drops));
   expect_counter("TWIN_LOSS", global_counter(`CRS_EV_TWIN_LOSS), losses - unexplained);
   if (intact_frames < NODES * (PROXIES_PER_NODE + 1)) fail("fewer frames than sources arrived");
