@@ -1,0 +1,95 @@
+Test plan
+=========
+
+We verify the block at three levels. The top-level testbench (``crs_tb``) drives the four ports with
+stream BFMs and the registers with an AXI4-Lite master, and compares every output byte, every counter
+and the interrupt status with one transaction-level reference model written from the specification.
+A second top (``crs_tb_ring``) puts a behavioral HSR ring of up to 64 nodes on the ring ports. The
+history table has a unit testbench of its own and a bounded proof. Every bench runs from random
+initial state with all bound checkers on, and tshark checks every output pcap.
+
+Expected values come from the reference model, the ring model or the specification, never from the
+design. Each test ends with ``TEST PASSED`` or ``TEST FAILED`` and a reason.
+
+Features and their tests
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature (specification section)
+     - Tests
+   * - fixed forwarding rules (Forwarding)
+     - ``top rules_ring``, ``top rules_inter``, ``top rules_host``, ``top host_da_own``
+   * - mode and reboot interval (Mode, Reboot interval)
+     - ``top modes``, ``top mode_mid_traffic``, ``top reboot_interval``
+   * - duplicate discard (Duplicate discard)
+     - ``top duplicates``, ``top twins_far``, ``top twins_same_cycle``, ``ring twins_offset``,
+       ``ring seq_wrap_slide``, every ``history`` test
+   * - pending records (Pending records)
+     - ``ring twin_pending_fcs``, ``ring seq_corrupt_ahead``, ``top refused_twin``,
+       ``history twin_pending``, ``history refused``, ``history random_refused``
+   * - stash, relocation and aging (Table capacity and aging)
+     - ``history full_set``, ``history evict_twin``, ``history forget`` and their ``_reloc`` forms,
+       ``top aging``, ``ring ring_768`` (stash high-water mark from ``HIST_STASH``)
+   * - node and proxy tables (Node and proxy tables)
+     - ``top node_full``, ``top proxy_full``, ``top proxy_seq_seed``, ``top proxy_bad_fcs``,
+       ``ring proxies_512``, ``ring proxy_return``, ``ring proxy_fcs_leaves_none``
+   * - egress queues (Egress queues)
+     - ``top quota_three_max``, ``top line_rate_all``, ``top random_dense``, ``top host_stall``,
+       ``top oversize_class``
+   * - egress editing and prediction (Egress editing)
+     - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``
+   * - errors (Errors)
+     - ``top errors``, ``top oversize_class``
+   * - reset (Clock and reset)
+     - ``top reset_mid_traffic``, ``top reset_marker``, ``top reset_sources_active``
+   * - registers (Registers, Requests that meet)
+     - ``top smoke``, ``top registers``, ``top registers_wstrb``
+   * - latency target (Latency)
+     - ``top latency_ring``, ``top latency_inter_ring``, ``top host_stall``
+   * - at most once, at least once, on a ring (Duplicate discard)
+     - ``ring ring_768``, ``top random``
+
+Beside the tests, the bound checkers carry the handshake, FIFO and ordering invariants of every unit,
+``make formal`` proves the history pipeline to depth 22, and ``make model`` checks the duplicate
+discard protocol and the history pipeline in Murphi.
+
+Planned tests
+-------------
+
+These cover features that are not built yet. Each is entered here so that it is written with the
+feature.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - classifier rules
+     - matching on every key field and flag, lowest index wins, staged commit during traffic, each
+       action at the top level, per-rule counters
+   * - policer conformance
+     - committed and peak buckets against an independent bucket model, refill meeting an op on the
+       same policer, no debit for a twin discarded as a duplicate
+   * - express latency bound
+     - express flows from ring A, ring B and the interlink onto one output with peaks past g,
+       normal traffic on every port, 60-byte express frames so that wire overhead matters (policer
+       quantities in egress wire bytes), measured maximum beside D for each flow, no express drop
+       for a conforming flow
+   * - supervision transmit
+     - one frame for this node and one per live proxy each interval, held off in the reboot
+       interval, tshark finds every TLV
+   * - supervision receive
+     - scapy-built frames with and without VLAN update the node table, read back with ``node_read``
+   * - table windows
+     - rule, policer, node, proxy and history windows over AXI4-Lite, a window access during the
+       init walk
+
+Cover points
+------------
+
+The coverage target is not in CI yet, because the classifier and supervision units are not built.
+Its cover points will be the design review cases, the specification's requests that meet, every
+drop reason and counter, every edit operation with and without VLAN, and every reset phase (in the
+walk, inside a frame on each port, in the first cycle after).
