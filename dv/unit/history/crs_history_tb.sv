@@ -19,6 +19,9 @@ module crs_history_tb;
   localparam logic [15:0] FORGET_NEVER = 16'd30000;
   localparam int TICK_SLOW = 100000;
 
+  localparam int RELOC_RATE = 75;  // percent of free slots given to relocation in *_reloc tests
+  localparam int FILL_MAX = STASH;
+
   localparam logic [2:0] ALL_DIRS = 3'b111;
   localparam logic [2:0] DIR_FWD = 3'b001;
   localparam logic [2:0] DIR_INTER = 3'b010;
@@ -31,40 +34,70 @@ module crs_history_tb;
   localparam logic [1:0] ST_NONE = 2'd3;  // no direction wanted
 
   // DUT SIGNALS
-  logic                   clk;
-  logic                   rst_n;
-  logic                   tick;
-  logic [           15:0] cfg_hist_forget;
-  logic                   req_valid;
-  logic [`CRS_HOPK_W-1:0] req_kind;
-  logic [`CRS_PORT_W-1:0] req_port;
-  logic [           47:0] req_mac;
-  logic [           15:0] req_seq;
-  logic [ `CRS_DIR_W-1:0] req_dirs;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         tick;
+  logic [                 15:0] cfg_hist_forget;
+  logic                         req_valid;
+  logic [      `CRS_HOPK_W-1:0] req_kind;
+  logic [      `CRS_PORT_W-1:0] req_port;
+  logic [                 47:0] req_mac;
+  logic [                 15:0] req_seq;
+  logic [       `CRS_DIR_W-1:0] req_dirs;
 
-  wire                    full_init_done;
-  wire                    full_rsp_valid;
-  wire  [ `CRS_DIR_W-1:0] full_rsp_dup;
-  wire                    full_rsp_behind;
-  wire                    full_ev_behind;
-  wire                    full_ev_stash_ovf;
-  wire                    full_ev_twin_loss;
+  wire                          full_init_done;
+  wire                          full_rsp_valid;
+  wire  [       `CRS_DIR_W-1:0] full_rsp_dup;
+  wire                          full_rsp_behind;
+  wire                          full_ev_behind;
+  wire                          full_ev_stash_ovf;
+  wire                          full_ev_twin_loss;
 
-  wire                    small_init_done;
-  wire                    small_rsp_valid;
-  wire  [ `CRS_DIR_W-1:0] small_rsp_dup;
-  wire                    small_rsp_behind;
-  wire                    small_ev_behind;
-  wire                    small_ev_stash_ovf;
-  wire                    small_ev_twin_loss;
+  wire                          small_init_done;
+  wire                          small_rsp_valid;
+  wire  [       `CRS_DIR_W-1:0] small_rsp_dup;
+  wire                          small_rsp_behind;
+  wire                          small_ev_behind;
+  wire                          small_ev_stash_ovf;
+  wire                          small_ev_twin_loss;
+  wire  [`CRS_STASH_FILL_W-1:0] small_stash_fill;
+  wire  [`CRS_STASH_FILL_W-1:0] full_stash_fill;
 
-  bit                     use_small;
-  logic                   rsp_valid;
-  logic [ `CRS_DIR_W-1:0] rsp_dup;
-  logic                   rsp_behind;
-  logic                   ev_behind;
-  logic                   ev_stash_ovf;
-  logic                   ev_twin_loss;
+  // Plain copies see every op but never a relocation slot, so they show what the same stimulus
+  // does without relocation.
+  logic                         plain_req_valid;
+  wire                          full_plain_init_done;
+  wire                          full_plain_rsp_valid;
+  wire  [       `CRS_DIR_W-1:0] full_plain_rsp_dup;
+  wire                          full_plain_rsp_behind;
+  wire                          full_plain_ev_behind;
+  wire                          full_plain_ev_stash_ovf;
+  wire                          full_plain_ev_twin_loss;
+  wire  [`CRS_STASH_FILL_W-1:0] full_plain_stash_fill;
+  wire                          small_plain_init_done;
+  wire                          small_plain_rsp_valid;
+  wire  [       `CRS_DIR_W-1:0] small_plain_rsp_dup;
+  wire                          small_plain_rsp_behind;
+  wire                          small_plain_ev_behind;
+  wire                          small_plain_ev_stash_ovf;
+  wire                          small_plain_ev_twin_loss;
+  wire  [`CRS_STASH_FILL_W-1:0] small_plain_stash_fill;
+
+  bit                           use_small;
+  logic                         rsp_valid;
+  logic [       `CRS_DIR_W-1:0] rsp_dup;
+  logic                         rsp_behind;
+  logic                         ev_behind;
+  logic                         ev_stash_ovf;
+  logic                         ev_twin_loss;
+  logic [`CRS_STASH_FILL_W-1:0] stash_fill;
+  logic                         plain_rsp_valid;
+  logic [       `CRS_DIR_W-1:0] plain_rsp_dup;
+  logic                         plain_rsp_behind;
+  logic                         plain_ev_stash_ovf;
+  logic [`CRS_STASH_FILL_W-1:0] plain_stash_fill;
+
+  assign plain_req_valid = req_valid && req_kind != `CRS_HOPK_NONE;
 
   crs_history #(
       .ROWS (256),
@@ -87,7 +120,8 @@ module crs_history_tb;
       .rsp_behind     (full_rsp_behind),
       .ev_behind      (full_ev_behind),
       .ev_stash_ovf   (full_ev_stash_ovf),
-      .ev_twin_loss   (full_ev_twin_loss)
+      .ev_twin_loss   (full_ev_twin_loss),
+      .stash_fill     (full_stash_fill)
   );
 
   crs_history #(
@@ -111,16 +145,73 @@ module crs_history_tb;
       .rsp_behind     (small_rsp_behind),
       .ev_behind      (small_ev_behind),
       .ev_stash_ovf   (small_ev_stash_ovf),
-      .ev_twin_loss   (small_ev_twin_loss)
+      .ev_twin_loss   (small_ev_twin_loss),
+      .stash_fill     (small_stash_fill)
+  );
+
+  crs_history #(
+      .ROWS (256),
+      .ROW_W(8),
+      .STASH(STASH)
+  ) u_full_plain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tick           (tick),
+      .cfg_hist_forget(cfg_hist_forget),
+      .init_done      (full_plain_init_done),
+      .req_valid      (plain_req_valid),
+      .req_kind       (req_kind),
+      .req_port       (req_port),
+      .req_mac        (req_mac),
+      .req_seq        (req_seq),
+      .req_dirs       (req_dirs),
+      .rsp_valid      (full_plain_rsp_valid),
+      .rsp_dup        (full_plain_rsp_dup),
+      .rsp_behind     (full_plain_rsp_behind),
+      .ev_behind      (full_plain_ev_behind),
+      .ev_stash_ovf   (full_plain_ev_stash_ovf),
+      .ev_twin_loss   (full_plain_ev_twin_loss),
+      .stash_fill     (full_plain_stash_fill)
+  );
+
+  crs_history #(
+      .ROWS (SMALL_ROWS),
+      .ROW_W(SMALL_ROW_W),
+      .STASH(STASH)
+  ) u_small_plain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tick           (tick),
+      .cfg_hist_forget(cfg_hist_forget),
+      .init_done      (small_plain_init_done),
+      .req_valid      (plain_req_valid),
+      .req_kind       (req_kind),
+      .req_port       (req_port),
+      .req_mac        (req_mac),
+      .req_seq        (req_seq),
+      .req_dirs       (req_dirs),
+      .rsp_valid      (small_plain_rsp_valid),
+      .rsp_dup        (small_plain_rsp_dup),
+      .rsp_behind     (small_plain_rsp_behind),
+      .ev_behind      (small_plain_ev_behind),
+      .ev_stash_ovf   (small_plain_ev_stash_ovf),
+      .ev_twin_loss   (small_plain_ev_twin_loss),
+      .stash_fill     (small_plain_stash_fill)
   );
 
   always_comb begin
-    rsp_valid    = use_small ? small_rsp_valid : full_rsp_valid;
-    rsp_dup      = use_small ? small_rsp_dup : full_rsp_dup;
-    rsp_behind   = use_small ? small_rsp_behind : full_rsp_behind;
-    ev_behind    = use_small ? small_ev_behind : full_ev_behind;
-    ev_stash_ovf = use_small ? small_ev_stash_ovf : full_ev_stash_ovf;
-    ev_twin_loss = use_small ? small_ev_twin_loss : full_ev_twin_loss;
+    rsp_valid          = use_small ? small_rsp_valid : full_rsp_valid;
+    rsp_dup            = use_small ? small_rsp_dup : full_rsp_dup;
+    rsp_behind         = use_small ? small_rsp_behind : full_rsp_behind;
+    ev_behind          = use_small ? small_ev_behind : full_ev_behind;
+    ev_stash_ovf       = use_small ? small_ev_stash_ovf : full_ev_stash_ovf;
+    ev_twin_loss       = use_small ? small_ev_twin_loss : full_ev_twin_loss;
+    stash_fill         = use_small ? small_stash_fill : full_stash_fill;
+    plain_rsp_valid    = use_small ? small_plain_rsp_valid : full_plain_rsp_valid;
+    plain_rsp_dup      = use_small ? small_plain_rsp_dup : full_plain_rsp_dup;
+    plain_rsp_behind   = use_small ? small_plain_rsp_behind : full_plain_rsp_behind;
+    plain_ev_stash_ovf = use_small ? small_plain_ev_stash_ovf : full_plain_ev_stash_ovf;
+    plain_stash_fill   = use_small ? small_plain_stash_fill : full_plain_stash_fill;
   end
 
   // CLOCK AND CYCLE COUNT
@@ -135,6 +226,7 @@ module crs_history_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   string test_name;
+  string base_name;  // test name without the _reloc suffix
   int    seed;
   bit    failed;
   bit    trace;
@@ -166,10 +258,12 @@ module crs_history_tb;
     logic [2:0]  taken;
     logic [1:0]  state;
     logic        twin;
+    logic [2:0]  relied;  // directions a twin was discarded on
   } record_t;
 
   entry_t model_table[logic [47:0]];
   record_t records[2];
+  bit created[logic [47:0]];  // every key the model has given an entry since reset
 
   function automatic logic [15:0] distance_of(logic [47:0] mac, logic [15:0] seq);
     return seq - model_table[mac].base;
@@ -217,6 +311,7 @@ module crs_history_tb;
     if (!behind && other.busy && other.mac == mac && other.seq == seq) begin
       from_record = other.taken;
       if ((other.taken & wanted) != 0) records[1-port].twin = 1'b1;
+      records[1-port].relied |= other.taken & wanted;
     end
 
     if (wanted == 3'b000) begin
@@ -232,15 +327,29 @@ module crs_history_tb;
     records[port] = record;
   endfunction
 
-  function automatic bit model_end(int port, bit good);
+  // A good end gives back the refused directions as a bad end would, and a twin discarded on one
+  // of them is lost. A bad end clears everything it took, so its refused set does not matter.
+  function automatic bit model_end(int port, bit good, logic [2:0] refused = 3'b000);
     record_t        record;
     logic    [15:0] distance;
     logic    [15:0] shift;
     entry_t         entry;
+    logic    [ 2:0] given_back;
+    bit             lost;
 
     record = records[port];
     records[port] = '0;
     if (!record.busy) return 0;
+    given_back = good ? refused & record.taken : 3'b000;
+    lost = (record.relied & given_back) != 0;
+    record.taken = record.taken & ~given_back;
+
+    if (good && given_back != 0 && record.state == ST_IN && model_table.exists(record.mac)) begin
+      distance = distance_of(record.mac, record.seq);
+      if (distance < 64)
+        for (int k = 0; k < 3; k++)
+        if (given_back[k]) model_table[record.mac].seen[k][distance[5:0]] = 1'b0;
+    end
 
     if (!good) begin
       if (record.state == ST_IN && model_table.exists(record.mac)) begin
@@ -258,9 +367,10 @@ module crs_history_tb;
         entry = '0;
         entry.base = record.seq - 16'd63;
         model_table[record.mac] = entry;
+        created[record.mac] = 1'b1;
       end else begin
         distance = distance_of(record.mac, record.seq);
-        if (distance >= 16'd32768) return 0;
+        if (distance >= 16'd32768) return lost;
         if (distance >= 64) begin
           shift = distance - 16'd63;
           entry = model_table[record.mac];
@@ -271,7 +381,7 @@ module crs_history_tb;
       end
       set_bits(record.mac, record.seq, record.taken);
     end
-    return 0;
+    return lost;
   endfunction
 
   // DRIVER AND CHECKER
@@ -281,6 +391,7 @@ module crs_history_tb;
     logic [47:0] mac;
     logic [15:0] seq;
     logic [2:0]  dirs;
+    logic [2:0]  refused;  // COMMIT and CLEAR: directions refused at admission
     int          gap;
   } op_t;
 
@@ -302,6 +413,24 @@ module crs_history_tb;
     logic       seen_behind;
   } expect_t;
 
+  // RELOCATION SLOTS
+  // Relocation slots and refusal noise draw from their own generator, so a test with them
+  // sees the same ops at the same cycles as the test without.
+  int unsigned private_state;
+  int reloc_rate;  // percent of free slots that carry a NONE request
+  bit refuse_noise;  // drive random refused sets on CLEAR
+  int refuse_rate;  // percent of commits in random tests with a refused set
+  longint last_request;  // any request, NONE included
+  longint reloc_slots;
+  longint init_cycle;
+
+  function automatic int unsigned private_random();
+    private_state ^= private_state << 13;
+    private_state ^= private_state >> 17;
+    private_state ^= private_state << 5;
+    return private_state;
+  endfunction
+
   op_t op_queue[$];
   expect_t expects[longint];
   logic [2:0] dirs_at[longint];
@@ -313,6 +442,9 @@ module crs_history_tb;
   int seen_behind;
   int seen_stash_ovf;
   int seen_twin_loss;
+  int plain_stash_ovf;
+  int fill_high;  // stash_fill high-water marks, with and without relocation
+  int plain_fill_high;
   int want_twin_loss;
   int want_behind_min;  // behind tests that wanted a direction
   int want_behind_max;  // every behind test
@@ -352,7 +484,7 @@ module crs_history_tb;
         if (op.dirs != 0) expected.behind_min_delta = 1;
       end
     end else begin
-      expected.twin_delta = int'(model_end(op.port, op.kind == `CRS_HOPK_COMMIT));
+      expected.twin_delta = int'(model_end(op.port, op.kind == `CRS_HOPK_COMMIT, op.refused));
     end
     want_twin_loss += expected.twin_delta;
     want_behind_min += expected.behind_min_delta;
@@ -366,6 +498,10 @@ module crs_history_tb;
       $fatal(1, "testbench issued a second TEST on port %0d", op.port);
     if (op.kind != `CRS_HOPK_TEST && !records[op.port].busy)
       $fatal(1, "testbench ended a frame on idle port %0d", op.port);
+
+    // An output can refuse only a direction the frame took, and a CLEAR must ignore its set.
+    if (op.kind == `CRS_HOPK_COMMIT) op.refused = op.refused & records[op.port].taken;
+    if (op.kind == `CRS_HOPK_CLEAR && refuse_noise) op.refused = 3'(private_random());
     expected = apply(op);
     expected.check_at = cycle + longint'(HIST_AT);
     expects[expected.check_at] = expected;
@@ -374,7 +510,7 @@ module crs_history_tb;
       void'(key_log[op.mac].pop_front());
       key_log[op.mac].push_back(expected);
     end
-    dirs_at[cycle+longint'(DIRS_AT)] = op.kind == `CRS_HOPK_TEST ? op.dirs : 3'b000;
+    dirs_at[cycle+longint'(DIRS_AT)] = op.kind == `CRS_HOPK_TEST ? op.dirs : op.refused;
 
     req_valid = 1'b1;
     req_kind = op.kind;
@@ -382,8 +518,22 @@ module crs_history_tb;
     req_mac = op.mac;
     req_seq = op.seq;
     last_issue = cycle;
+    last_request = cycle;
     ops_issued++;
     if (trace) $display("cycle %0d: %s", cycle, op_text(op));
+  endfunction
+
+  // A NONE goes only where the next op could not issue in this cycle or the next. With an empty
+  // queue it stays close behind the last op, because a test may push after a long wait and
+  // expect its op at once.
+  function automatic bit reloc_slot_free();
+    if (reloc_rate == 0 || cycle - last_request < 2) return 0;
+    if (op_queue.size() != 0) begin
+      if (cycle + 1 - last_issue >= longint'(op_queue[0].gap)) return 0;
+    end else if (cycle - last_issue > longint'(HIST_AT) + 5) begin
+      return 0;
+    end
+    return private_random() % 100 < reloc_rate;
   endfunction
 
   // Stores the design's answer beside the op in the key's log.
@@ -499,6 +649,9 @@ module crs_history_tb;
       if (ev_stash_ovf) seen_stash_ovf++;
       if (trace && ev_stash_ovf) $display("cycle %0d: stash overflow", cycle);
       if (ev_twin_loss) seen_twin_loss++;
+      if (plain_ev_stash_ovf) plain_stash_ovf++;
+      if (int'(stash_fill) > fill_high) fill_high = int'(stash_fill);
+      if (int'(plain_stash_fill) > plain_fill_high) plain_fill_high = int'(plain_stash_fill);
       if (losses_seen == seen_stash_ovf) loss_floor = cycle - 16;
 
       // response check
@@ -532,12 +685,26 @@ module crs_history_tb;
                    rsp_behind
                    ));
           end
+          if (!allow_loss && expected.wanted != 0 &&
+              ((plain_rsp_dup & expected.wanted) != (expected.dup & expected.wanted) ||
+               plain_rsp_behind != expected.behind))
+            fail($sformatf(
+                 "copy without relocation, %s: expected dup %03b behind %0b, seen dup %03b behind %0b",
+                 op_text(
+                     expected.op
+                 ),
+                 expected.dup & expected.wanted,
+                 expected.behind,
+                 plain_rsp_dup & expected.wanted,
+                 plain_rsp_behind
+                 ));
           if (expected.wanted != 0) dup_checks++;
           if (allow_loss) observe(expected.op.mac, cycle);
         end
       end else if (rsp_valid) begin
         fail("rsp_valid without a TEST five cycles before");
       end
+      if (plain_rsp_valid != rsp_valid) fail("rsp_valid differs between the copies");
 
       // directions for the op four cycles back, noise otherwise
       if (dirs_at.exists(cycle)) begin
@@ -549,6 +716,7 @@ module crs_history_tb;
 
       // next op, or noise on the idle request fields
       if (op_queue.size() != 0 && cycle - last_issue >= longint'(op_queue[0].gap)) begin
+        if (cycle - last_request < 2) fail("testbench put a request in the slot after a NONE");
         issue(op_queue.pop_front());
       end else begin
         req_valid = 1'b0;
@@ -556,6 +724,12 @@ module crs_history_tb;
         req_port  = 2'($urandom);
         req_mac   = 48'({$urandom, $urandom});
         req_seq   = 16'($urandom);
+        if (reloc_slot_free()) begin
+          req_valid = 1'b1;
+          req_kind = `CRS_HOPK_NONE;
+          last_request = cycle;
+          reloc_slots++;
+        end
       end
     end else begin
       req_valid = 1'b0;
@@ -564,8 +738,71 @@ module crs_history_tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && driving && !(full_init_done && small_init_done))
+    if (rst_n && driving && !(full_init_done && small_init_done && full_plain_init_done &&
+                              small_plain_init_done))
       fail("init_done fell after the init walk");
+  end
+
+  // STASH FILL
+  // stash_fill lags the stash by a cycle, so an overflow pulse may find it full then or a
+  // cycle later. Whatever the model knows of the entry count bounds it at quiet points.
+  bit [3:0] full_pending;
+
+  task automatic check_fill(int index, string name, int fill, logic overflow);
+    if (fill > FILL_MAX) fail($sformatf("%s stash_fill %0d above %0d", name, fill, FILL_MAX));
+    if (full_pending[index] && fill != FILL_MAX)
+      fail($sformatf("%s stash_fill %0d in the cycle after a stash overflow", name, fill));
+    full_pending[index] = overflow && fill != FILL_MAX;
+    if (cycle - init_cycle <= 2 && fill != 0)
+      fail($sformatf("%s stash_fill %0d right after the init walk", name, fill));
+    if (created.size() <= `CRS_WAYS && fill != 0)
+      fail($sformatf("%s stash_fill %0d with only %0d keys since reset", name, fill, created.size()
+           ));
+    if (fill > created.size())
+      fail($sformatf("%s stash_fill %0d above the %0d keys since reset", name, fill, created.size()
+           ));
+  endtask
+
+  task automatic check_fill_count(string name, int fill, int overflows, int rows);
+    int live;
+    int spill;
+    live  = created.size() - overflows;  // at least this many entries are held
+    spill = live - `CRS_WAYS * rows;
+    if (spill > FILL_MAX)
+      fail($sformatf(
+           "%s holds %0d keys in %0d slots and a stash of %0d after %0d overflows",
+           name,
+           live,
+           `CRS_WAYS * rows,
+           FILL_MAX,
+           overflows
+           ));
+    if (spill > 0 && fill < spill)
+      fail($sformatf(
+           "%s stash_fill %0d with at least %0d keys past the %0d slots",
+           name,
+           fill,
+           spill,
+           `CRS_WAYS * rows
+           ));
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n || !driving) begin
+      full_pending = '0;
+    end else begin
+      check_fill(0, "full", int'(full_stash_fill), full_ev_stash_ovf);
+      check_fill(1, "small", int'(small_stash_fill), small_ev_stash_ovf);
+      check_fill(2, "full plain", int'(full_plain_stash_fill), full_plain_ev_stash_ovf);
+      check_fill(3, "small plain", int'(small_plain_stash_fill), small_plain_ev_stash_ovf);
+      if (cfg_hist_forget == FORGET_NEVER && op_queue.size() == 0 &&
+          cycle - last_request >= longint'(HIST_AT) + 4) begin
+        check_fill_count(use_small ? "small" : "full", int'(stash_fill), seen_stash_ovf,
+                         use_small ? SMALL_ROWS : 256);
+        check_fill_count(use_small ? "small plain" : "full plain", int'(plain_stash_fill),
+                         plain_stash_ovf, use_small ? SMALL_ROWS : 256);
+      end
+    end
   end
 
   // TICK
@@ -593,14 +830,15 @@ module crs_history_tb;
   } copy_t;
 
   task automatic push(logic [1:0] kind, int port, logic [47:0] mac, logic [15:0] seq,
-                      logic [2:0] dirs, int gap = 2);
+                      logic [2:0] dirs, int gap = 2, logic [2:0] refused = 3'b000);
     op_t op;
     op.kind = kind;
     op.port = port;
-    op.mac  = mac;
-    op.seq  = seq;
+    op.mac = mac;
+    op.seq = seq;
     op.dirs = dirs;
-    op.gap  = gap < 2 ? 2 : gap;
+    op.refused = refused;
+    op.gap = gap < 2 ? 2 : gap;
     op_queue.push_back(op);
   endtask
 
@@ -609,8 +847,9 @@ module crs_history_tb;
     push(`CRS_HOPK_TEST, port, mac, seq, dirs, gap);
   endtask
 
-  task automatic end_op(int port, logic [47:0] mac, logic [15:0] seq, bit good, int gap = 2);
-    push(good ? `CRS_HOPK_COMMIT : `CRS_HOPK_CLEAR, port, mac, seq, 3'b000, gap);
+  task automatic end_op(int port, logic [47:0] mac, logic [15:0] seq, bit good, int gap = 2,
+                        logic [2:0] refused = 3'b000);
+    push(good ? `CRS_HOPK_COMMIT : `CRS_HOPK_CLEAR, port, mac, seq, 3'b000, gap, refused);
   endtask
 
   task automatic frame(int port, logic [47:0] mac, logic [15:0] seq, logic [2:0] dirs, bit good = 1,
@@ -1013,6 +1252,105 @@ module crs_history_tb;
     expect_dup(0, busy_mac, busy_seq - 16'd3, ALL_DIRS, ALL_DIRS, 0);
   endtask
 
+  // Refused directions come with the COMMIT, four cycles after it issues.
+  task automatic test_refused();
+    logic [47:0] mac;
+    int          losses;
+    mac = random_mac();
+
+    // new source: the refused direction stays free for the twin, the others are set
+    frame(0, mac, 16'd10, ALL_DIRS);
+    drain();
+    test_op(0, mac, 16'd11, ALL_DIRS);
+    end_op(0, mac, 16'd11, 1, 2, DIR_FWD);
+    expect_dup(1, mac, 16'd11, ALL_DIRS, DIR_INTER | DIR_HOST, 0);
+    frame(1, mac, 16'd11, DIR_FWD);
+    expect_dup(0, mac, 16'd11, ALL_DIRS, ALL_DIRS, 0);
+
+    // in the window, two of three refused
+    test_op(1, mac, 16'd5, ALL_DIRS);
+    end_op(1, mac, 16'd5, 1, 2, DIR_INTER | DIR_HOST);
+    expect_dup(0, mac, 16'd5, ALL_DIRS, DIR_FWD, 0);
+    frame(0, mac, 16'd5, DIR_HOST);
+    expect_dup(1, mac, 16'd5, ALL_DIRS, DIR_FWD | DIR_HOST, 0);
+
+    // the twin relied on a refused direction: one loss, the twin's own end changes nothing
+    losses = want_twin_loss;
+    test_op(0, mac, 16'd12, ALL_DIRS);
+    test_op(1, mac, 16'd12, ALL_DIRS);
+    end_op(0, mac, 16'd12, 1, 2, DIR_HOST);
+    end_op(1, mac, 16'd12, 1);
+    drain();
+    if (want_twin_loss != losses + 1) fail("model missed the loss on a refused direction");
+    expect_dup(0, mac, 16'd12, ALL_DIRS, DIR_FWD | DIR_INTER, 0);
+
+    // the twin relied only on a direction that was kept: no loss
+    losses = want_twin_loss;
+    test_op(1, mac, 16'd13, DIR_FWD | DIR_INTER);
+    test_op(0, mac, 16'd13, DIR_FWD | DIR_HOST);
+    end_op(1, mac, 16'd13, 1, 2, DIR_INTER);
+    end_op(0, mac, 16'd13, 1);
+    drain();
+    if (want_twin_loss != losses) fail("model counted a loss on a kept direction");
+    expect_dup(1, mac, 16'd13, ALL_DIRS, DIR_FWD | DIR_HOST, 0);
+
+    // every direction refused: still one loss, the bits all come back
+    losses = want_twin_loss;
+    test_op(0, mac, 16'd14, ALL_DIRS);
+    test_op(1, mac, 16'd14, DIR_FWD | DIR_INTER);
+    end_op(0, mac, 16'd14, 1, 2, ALL_DIRS);
+    end_op(1, mac, 16'd14, 1);
+    drain();
+    if (want_twin_loss != losses + 1) fail("model did not count one loss for a full refusal");
+    expect_dup(1, mac, 16'd14, ALL_DIRS, 3'b000, 0);
+
+    // ahead of the window: the window still slides, refused bits are not set
+    losses = want_twin_loss;
+    test_op(1, mac, 16'd200, ALL_DIRS);
+    test_op(0, mac, 16'd200, DIR_INTER, 4);
+    end_op(1, mac, 16'd200, 1, 2, DIR_FWD | DIR_INTER);
+    end_op(0, mac, 16'd200, 1);
+    drain();
+    if (want_twin_loss != losses + 1) fail("model missed the loss ahead of the window");
+    expect_dup(0, mac, 16'd200, ALL_DIRS, DIR_HOST, 0);
+    expect_dup(0, mac, 16'd137, ALL_DIRS, 3'b000, 0);
+    expect_dup(0, mac, 16'd136, ALL_DIRS, ALL_DIRS, 1);
+
+    // ahead with everything refused: the window slides with no bit
+    frame(0, mac, 16'd300, ALL_DIRS, 1);
+    drain();
+    test_op(0, mac, 16'd400, ALL_DIRS);
+    end_op(0, mac, 16'd400, 1, 2, ALL_DIRS);
+    expect_dup(1, mac, 16'd400, ALL_DIRS, 3'b000, 0);
+    expect_dup(1, mac, 16'd336, ALL_DIRS, ALL_DIRS, 1);
+
+    // CLEAR ignores the refused set, a twin that relied on it is one loss
+    losses = want_twin_loss;
+    refuse_noise = 1;
+    test_op(0, mac, 16'd401, ALL_DIRS);
+    end_op(0, mac, 16'd401, 0);
+    expect_dup(1, mac, 16'd401, ALL_DIRS, 3'b000, 0);
+    test_op(0, mac, 16'd402, DIR_FWD | DIR_HOST);
+    test_op(1, mac, 16'd402, ALL_DIRS);
+    end_op(0, mac, 16'd402, 0);
+    end_op(1, mac, 16'd402, 1);
+    drain();
+    if (want_twin_loss != losses + 1) fail("model miscounted the loss on a CLEAR");
+    expect_dup(0, mac, 16'd402, ALL_DIRS, DIR_INTER, 0);
+
+    // a refused set with no twin and a commit with none: no loss, nothing else moves
+    losses = want_twin_loss;
+    for (int n = 0; n < 40; n++) begin
+      test_op(n % 2, mac, 16'd403 + 16'(n), ALL_DIRS);
+      end_op(n % 2, mac, 16'd403 + 16'(n), 1, 2, 3'(n % 8));
+      test_op(1 - n % 2, mac, 16'd403 + 16'(n), ALL_DIRS);
+      end_op(1 - n % 2, mac, 16'd403 + 16'(n), 1);
+    end
+    drain();
+    if (want_twin_loss != losses) fail("model counted a loss with no twin");
+    for (int n = 0; n < 40; n++) expect_dup(n % 2, mac, 16'd403 + 16'(n), ALL_DIRS, ALL_DIRS, 0);
+  endtask
+
   // Copies of each frame reach A and B at nearby slots, some lost, some bad, some wanting
   // fewer directions, and sources jump ahead, repeat old frames and wrap.
   task automatic test_random(int sources, int frames, bit small_dut, bit lossy);
@@ -1029,6 +1367,7 @@ module crs_history_tb;
     int           port;
     logic  [15:0] seq;
     logic  [ 2:0] dirs;
+    logic  [ 2:0] refused;
 
     use_small = small_dut;
     allow_loss = lossy;
@@ -1075,8 +1414,11 @@ module crs_history_tb;
       port = $urandom_range(0, 1);
       for (int attempt = 0; attempt < 2; attempt++, port = 1 - port) begin
         if (busy[port] && ends_in[port] <= slot) begin
+          refused = 3'b000;
+          if (refuse_rate != 0 && private_random() % 100 < refuse_rate)
+            refused = 3'(1 + private_random() % 7);
           end_op(port, current[port].mac, current[port].seq, current[port].good,
-                 2 + 2 * $urandom_range(0, 1));
+                 2 + 2 * $urandom_range(0, 1), refused);
           busy[port] = 0;
           break;
         end
@@ -1107,6 +1449,7 @@ module crs_history_tb;
     records[0] = '0;
     records[1] = '0;
     model_table.delete();
+    created.delete();
     key_log.delete();
     loss_floor = 0;
     rst_n = 1'b1;
@@ -1117,6 +1460,8 @@ module crs_history_tb;
         fail($sformatf("init_done not high %0d cycles after reset", INIT_LIMIT));
     end
     last_issue = cycle;
+    last_request = cycle;
+    init_cycle = cycle;
     driving = 1;
   endtask
 
@@ -1127,6 +1472,20 @@ module crs_history_tb;
     trace = $test$plusargs("trace");
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = WATCHDOG_CYCLES;
     void'($urandom(seed));
+    private_state = 32'h9E3779B9 ^ seed;
+    base_name = test_name;
+    reloc_rate = 0;
+    if (test_name.len() > 6 && test_name.substr(
+            test_name.len() - 6, test_name.len() - 1
+        ) == "_reloc") begin
+      base_name  = test_name.substr(0, test_name.len() - 7);
+      reloc_rate = RELOC_RATE;
+    end
+    void'($value$plusargs("reloc=%d", reloc_rate));
+    if (reloc_rate < 0 || reloc_rate > 100) $fatal(1, "+reloc=%0d is not a percentage", reloc_rate);
+    refuse_noise = 0;
+    refuse_rate = 0;
+    reloc_slots = 0;
 
     rst_n = 1'b0;
     cycle = 0;
@@ -1145,10 +1504,12 @@ module crs_history_tb;
     driving = 0;
     last_issue = 0;
     repeat (3) @(negedge clk);
-    if (test_name inside {"two_keys", "full_set", "random_small", "evict_twin"}) use_small = 1;
+    if (base_name inside {"two_keys", "full_set", "random_small", "evict_twin", "evict_refused",
+                          "evict_crowd"})
+      use_small = 1;
     rst_cycle();
 
-    case (test_name)
+    case (base_name)
       "twin_same":    test_twin_same();
       "twin_pending": test_twin_pending();
       "wrap_slide":   test_wrap_slide();
@@ -1162,6 +1523,18 @@ module crs_history_tb;
       "random_many":  test_random(600, 20000, 0, 1);
       "random_small": test_random(40, 10000, 1, 1);
       "evict_twin":   test_random(200, 20000, 1, 1);
+      "evict_crowd":  test_random(300, 20000, 1, 1);
+      "refused":      test_refused();
+      "random_refused": begin
+        refuse_noise = 1;
+        refuse_rate  = 15;
+        test_random(48, 20000, 0, 0);
+      end
+      "evict_refused": begin
+        refuse_noise = 1;
+        refuse_rate  = 15;
+        test_random(200, 20000, 1, 1);
+      end
       default:        fail("unknown test");
     endcase
     drain();
@@ -1176,13 +1549,23 @@ module crs_history_tb;
            want_behind_min,
            want_behind_max
            ));
-    if (!allow_loss && test_name != "full_set" && seen_stash_ovf != 0)
+    if (!allow_loss && base_name != "full_set" && seen_stash_ovf != 0)
       fail($sformatf("%0d stash overflow events with no set full", seen_stash_ovf));
     if (dup_checks == 0) fail("no response was checked");
+    if (reloc_rate != 0 && reloc_slots == 0) fail("no relocation slot was driven");
+    // Past capacity a lost source comes back and overwrites another, so the two copies lose
+    // different sources and their overflow counts drift either way. Only the count is shown then.
+    if (reloc_rate != 0 && base_name != "evict_crowd" && seen_stash_ovf > plain_stash_ovf)
+      fail($sformatf(
+           "%0d stash overflows with relocation, %0d without", seen_stash_ovf, plain_stash_ovf));
 
     if (!failed) begin
       $display("%0d ops, %0d answers, %0d twin losses, %0d behind, %0d overflows, %0d seen lost",
                ops_issued, tests_checked, seen_twin_loss, seen_behind, seen_stash_ovf, losses_seen);
+      $display("%0d relocation slots at %0d%%, %0d overflows with them, %0d without", reloc_slots,
+               reloc_rate, seen_stash_ovf, plain_stash_ovf);
+      $display("stash high-water %0d with relocation slots, %0d without", fill_high,
+               plain_fill_high);
       $display("TEST PASSED %s", test_name);
     end
     running = 1'b0;
