@@ -545,7 +545,7 @@ module crs_history #(
       end
       write = 1'b1;
     end else if (in_window) begin
-      if (|set_dirs) entry_next[F_AGE+:STAMP_W] = now_reg;
+      if (test || commit) entry_next[F_AGE+:STAMP_W] = now_reg;
       for (k = 0; k < DIR_W; k = k + 1) begin
         entry_next[F_MAP+k*MAP_W+:MAP_W] = (map_now[k] | ({MAP_W{set_dirs[k]}} & position)) &
             ~({MAP_W{drop_dirs[k]}} & position);

@@ -34,15 +34,16 @@ module crs_history_stash #(
 
   localparam STAMP_W = 16;
 
-  reg [  STASH-1:0] valid_reg;
+  reg [STASH-1:0] valid_reg;
   reg [INDEX_W-1:0] move_index;
-  reg [  STASH-1:0] tried_reg;  // relocated without success since the last tick
-  reg [ENTRY_W-1:0] entry_reg                                                   [0:STASH-1];
+  reg [STASH-1:0] tried_reg;  // relocated without success since the last tick
+  reg [ENTRY_W-1:0] entry_reg[0:STASH-1];
 
-  reg [STAMP_W-1:0] elapsed                                                     [0:STASH-1];
-  reg [  STASH-1:0] stale;
-  reg [  STASH-1:0] live;
-  reg [STAMP_W-1:0] oldest_age;
+  reg [STAMP_W-1:0] elapsed[0:STASH-1];
+  reg [STASH-1:0] stale;
+  reg [STASH-1:0] live;
+  reg [STASH*STASH-1:0] older;  // bit i*STASH+j: entry i is older than j, ties to the lower
+  reg [STASH*STASH-1:0] older_reg;
 
   // SEARCH
   always @(*) begin : b_search
@@ -62,60 +63,81 @@ module crs_history_stash #(
 
   assign find_entry = entry_reg[find_index];
 
-  // PLACE FOR AN EVICTED ENTRY
-  // A linear scan is fine at eight entries, and it settles in the same cycle
-  // as the way compare.
-  always @(*) begin : b_put
+  // AGE ORDER
+  // All pairs are compared side by side, so the oldest entry is one compare
+  // and one AND deep rather than a chain of eight. Ties go to the lower index,
+  // which keeps the order strict and the oldest unique.
+  always @(*) begin : b_order
     integer i;
-    put_live   = 1'b1;
-    put_index  = {INDEX_W{1'b0}};
-    oldest_age = elapsed[0];
-    for (i = 1; i < STASH; i = i + 1) begin
-      if (elapsed[i] > oldest_age) begin
-        oldest_age = elapsed[i];
-        put_index  = i[INDEX_W-1:0];
-      end
-    end
-    for (i = STASH - 1; i >= 0; i = i - 1) begin
-      if (!live[i]) begin
-        put_live  = 1'b0;
-        put_index = i[INDEX_W-1:0];
-      end
-    end
-  end
-
-  // RELOCATION CANDIDATE
-  // The oldest live entry not yet tried goes first. The choice is a cycle old
-  // when a relocation takes it, which is safe because the relocation looks the
-  // entry up again by MAC.
-  reg               pick_valid;
-  reg [INDEX_W-1:0] pick_index;
-  reg [STAMP_W-1:0] pick_elapsed;
-
-  always @(*) begin : b_pick
-    integer i;
-    pick_valid   = 1'b0;
-    pick_index   = {INDEX_W{1'b0}};
-    pick_elapsed = {STAMP_W{1'b0}};
+    integer j;
     for (i = 0; i < STASH; i = i + 1) begin
-      if (live[i] && !tried_reg[i] && (!pick_valid || (elapsed[i] > pick_elapsed))) begin
-        pick_valid   = 1'b1;
-        pick_index   = i[INDEX_W-1:0];
-        pick_elapsed = elapsed[i];
+      older[i*STASH+i] = 1'b1;
+      for (j = 0; j < i; j = j + 1) begin
+        older[j*STASH+i] = elapsed[j] >= elapsed[i];
+        older[i*STASH+j] = elapsed[j] < elapsed[i];
       end
     end
   end
 
   always @(posedge clk) begin
+    older_reg <= older;
+  end
+
+  // PLACE FOR AN EVICTED ENTRY
+  reg [STASH-1:0] oldest;
+  reg [STASH-1:0] free_first;
+
+  always @(*) begin : b_put
+    integer i;
+    reg free_seen;
+    free_seen = 1'b0;
+    for (i = 0; i < STASH; i = i + 1) begin
+      oldest[i] = &older[i*STASH+:STASH];
+      free_first[i] = !live[i] && !free_seen;
+      free_seen = free_seen || !live[i];
+    end
+    put_live  = &live;
+    put_index = put_live ? encode(oldest) : encode(free_first);
+  end
+
+  // RELOCATION CANDIDATE
+  // The oldest entry not yet tried goes first. The choice is made from
+  // registered state, so it can be two cycles old when a relocation takes it.
+  // That is safe because the relocation looks the entry up again by MAC and
+  // moves nothing when it is gone or stale.
+  wire [STASH-1:0] untried = valid_reg & ~tried_reg;
+  reg  [STASH-1:0] pick;
+
+  always @(*) begin : b_pick
+    integer i;
+    for (i = 0; i < STASH; i = i + 1) begin
+      pick[i] = untried[i] && (&(older_reg[i*STASH+:STASH] | ~untried));
+    end
+  end
+
+  wire [INDEX_W-1:0] pick_index = encode(pick);
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       move_valid <= 1'b0;
     end else begin
-      move_valid <= pick_valid;
+      move_valid <= |untried;
     end
     move_index <= pick_index;
     move_mac   <= entry_reg[pick_index][F_MAC+:48];
     move_age   <= entry_reg[pick_index][F_AGE+:STAMP_W];
   end
+
+  function [INDEX_W-1:0] encode;
+    input [STASH-1:0] onehot;
+    integer i;
+    begin
+      encode = {INDEX_W{1'b0}};
+      for (i = 0; i < STASH; i = i + 1) begin
+        if (onehot[i]) encode = encode | i[INDEX_W-1:0];
+      end
+    end
+  endfunction
 
   // UPDATE
   // Stale entries are dropped as soon as they are seen, so a stamp never wraps

@@ -7,40 +7,44 @@ module crs_history_checker #(
     parameter int STASH   = 8,
     parameter int ENTRY_W = 273
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   tick,
-    input logic [           15:0] cfg_hist_forget,
-    input logic                   init_done,
-    input logic                   req_valid,
-    input logic [`CRS_HOPK_W-1:0] req_kind,
-    input logic [`CRS_PORT_W-1:0] req_port,
-    input logic [           47:0] req_mac,
-    input logic [           15:0] req_seq,
-    input logic [ `CRS_DIR_W-1:0] req_dirs,
-    input logic                   rsp_valid,
-    input logic [ `CRS_DIR_W-1:0] rsp_dup,
-    input logic                   rsp_behind,
-    input logic                   ev_behind,
-    input logic                   ev_stash_ovf,
-    input logic                   ev_twin_loss,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     tick,
+    input logic [             15:0] cfg_hist_forget,
+    input logic                     init_done,
+    input logic                     req_valid,
+    input logic [  `CRS_HOPK_W-1:0] req_kind,
+    input logic [  `CRS_PORT_W-1:0] req_port,
+    input logic [             47:0] req_mac,
+    input logic [             15:0] req_seq,
+    input logic [   `CRS_DIR_W-1:0] req_dirs,
+    input logic                     rsp_valid,
+    input logic [   `CRS_DIR_W-1:0] rsp_dup,
+    input logic                     rsp_behind,
+    input logic                     ev_behind,
+    input logic                     ev_stash_ovf,
+    input logic                     ev_twin_loss,
     // internal
-    input logic                   init_busy,
-    input logic [      ROW_W-1:0] init_row,
-    input logic                   slot_check,
-    input logic [    4*ROW_W-1:0] slot_rows,
-    input logic [    ENTRY_W-1:0] slot_entry     [      0:3],
-    input logic [            3:0] slot_hit,
-    input logic                   stash_hit,
-    input logic [      STASH-1:0] stash_live,
-    input logic [    ENTRY_W-1:0] stash_entry    [0:STASH-1],
-    input logic                   move,
-    input logic                   write,
-    input logic [            1:0] write_way,
-    input logic [      ROW_W-1:0] write_row,
-    input logic [    ENTRY_W-1:0] write_entry,
-    input logic [            3:0] sweep_write,
-    input logic [      ROW_W-1:0] sweep_row
+    input logic                     init_busy,
+    input logic [        ROW_W-1:0] init_row,
+    input logic                     slot_check,
+    input logic [      4*ROW_W-1:0] slot_rows,
+    input logic [      ENTRY_W-1:0] slot_entry     [      0:3],
+    input logic [              3:0] slot_hit,
+    input logic                     stash_hit,
+    input logic [        STASH-1:0] stash_live,
+    input logic [      ENTRY_W-1:0] stash_entry    [0:STASH-1],
+    input logic [             15:0] stash_now,
+    input logic [        STASH-1:0] stash_pick,
+    input logic                     stash_put_live,
+    input logic [$clog2(STASH)-1:0] stash_put_index,
+    input logic                     move,
+    input logic                     write,
+    input logic [              1:0] write_way,
+    input logic [        ROW_W-1:0] write_row,
+    input logic [      ENTRY_W-1:0] write_entry,
+    input logic [              3:0] sweep_write,
+    input logic [        ROW_W-1:0] sweep_row
 );
 
   localparam int HIST_AT = `CRS_LK_HIST_AT;
@@ -284,6 +288,32 @@ module crs_history_checker #(
     end
   end
 
+  // STASH CHOICES
+  // A victim goes to a free entry while there is one, and otherwise over an
+  // entry that no other has outwaited.
+  localparam int F_AGE = ENTRY_W - AGE_W;
+  logic [AGE_W-1:0] waited[0:STASH-1];
+
+  always_comb begin
+    for (int i = 0; i < STASH; i++) waited[i] = stash_now - stash_entry[i][F_AGE+:AGE_W];
+  end
+
+  a_put_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stash_put_live |-> !stash_live[stash_put_index]);
+
+  a_put_full :
+  assert property (@(posedge clk) disable iff (!rst_n) stash_put_live |-> &stash_live);
+
+  for (genvar i = 0; i < STASH; i++) begin : g_put_oldest
+    a_put_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stash_put_live |-> waited[i] <= waited[stash_put_index]);
+  end
+
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stash_pick));
+
   a_move_silent :
   assert property (@(posedge clk) disable iff (!rst_n) move |=> !ev_stash_ovf && !ev_twin_loss);
 
@@ -341,6 +371,10 @@ bind crs_history crs_history_checker #(
     .stash_hit      (stash_hit),
     .stash_live     (u_stash.live),
     .stash_entry    (u_stash.entry_reg),
+    .stash_now      (now_reg),
+    .stash_pick     (u_stash.pick),
+    .stash_put_live (u_stash.put_live),
+    .stash_put_index(u_stash.put_index),
     .move           (move),
     .write          (way_write),
     .write_way      (s4_way_reg),
