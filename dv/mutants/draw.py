@@ -177,7 +177,9 @@ def main():
         picked += draw(members, per_class)
 
     new_rows = []
-    for position, (path, number, unit, kind, old, code, faults) in enumerate(picked, len(rows) + 1):
+    # Numbers continue after the highest id, since rows whose line is gone leave the table.
+    first = max([int(row[0][1:]) for row in rows] + [0]) + 1
+    for position, (path, number, unit, kind, old, code, faults) in enumerate(picked, first):
         name, new_code = faults[(position - 1) % len(faults)]
         new = old.replace(code, new_code, 1)
         new_rows.append(["m%02d" % position, path, str(number), unit, kind, old, new, "-", "active"])

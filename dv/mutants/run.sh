@@ -44,9 +44,11 @@ run_one() {
   diff "$file" "$dir/$file" >"$dir/mutant.diff"
 
   # BUILD AND RUN
-  # Warnings are not fatal here, since a fault often leaves a width or range warning behind.
+  # Warnings are not fatal here, since a fault often leaves a width or range warning behind. The
+  # C++ is compiled without optimization, which builds four times faster and costs little on one
+  # short test.
   echo "$test" >"$dir/test.list"
-  (cd "$dir" && TEST_OUT=test KNOWN_LIST=none SIM_EXTRA_FLAGS=-Wno-fatal \
+  (cd "$dir" && TEST_OUT=test KNOWN_LIST=none SIM_EXTRA_FLAGS="-Wno-fatal -CFLAGS -O0" \
     "$root/dv/scripts/run_tests.sh" test.list) >"$dir/run.log" 2>&1
   local bench name seed result
   read -r bench name seed <<<"$test"
