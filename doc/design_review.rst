@@ -5,8 +5,8 @@ The plan was reviewed before any RTL was written, by reviewers who had only the 
 plan. They worked concrete cases through it and reported the faults they could show. A second
 review of the plan added cases 12 to 17. Each row gives the failing case, its severity, the fix now
 in the design, and the test or run that covers it. Test names are those of ``dv/tests/*.list``.
-A status of "open" means the covering test is not yet in the suite or does not pass yet, and the
-README lists it as a known issue.
+A status of "open" means the covering test is not yet in the suite because its feature is not built,
+and the README lists it as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -24,52 +24,53 @@ README lists it as a known issue.
      - data corruption
      - Each input discards up to and including the first ``tlast`` after ``tready`` rises and counts
        a truncation.
-     - ``top reset_mid_traffic``
-     - see README
+     - ``top reset_mid_traffic``, ``top reset_sources_active``
+     - closed
    * - 2
      - The host stalls inside a 1,500-byte multicast frame. Held frames sat at the queue head, so A, B
        and the interlink stopped for as long as the host stalled.
      - hang
      - A frame that must be complete before it leaves joins its queue at its last word.
      - ``top host_stall``
-     - see README
+     - closed
    * - 3
      - An eviction outside the bypass. A twin two cycles behind an op that evicted its source found
        neither the entry nor the evicted copy and was delivered twice.
      - data corruption
      - Stash and relocation writes are inside the bypass, and two misses never choose the same slot.
-     - ``history`` unit tests with two keys in one set; stash not yet built
-     - open
+     - ``history two_keys``, ``history evict_twin`` and their ``_reloc`` forms, the bypass
+       assertion in the history checker, ``make formal`` to depth 22 without the stash
+     - closed
    * - 4
      - 768 sources in 256 four-way sets left about 82 sources without a way, and overwritten
        windows let late twins through.
      - data corruption
      - Skewed ways, an 8-entry stash and one-step relocation.
-     - 768-source ring test, not yet written
-     - open
+     - ``ring ring_768`` (stash high-water 7 of 8, no overwrite)
+     - closed
    * - 5
      - 512 proxies in 128 sets. Live proxies were evicted, so their own frames came back unrecognized
        and were delivered to the interlink again.
      - data corruption
      - Proxy table of 4 x 256 slots. A live proxy is never evicted. An SA that cannot be learned is
        dropped and counted. Host frames must carry our own SA.
-     - 512-proxy test, not yet written
-     - open
+     - ``ring proxies_512``, ``top proxy_full``
+     - closed
    * - 6
      - A relearned proxy restarted its counter at 0 and about 5,000 intact frames were discarded.
        Every counter restarted after reset with the same effect.
      - requirement missed
      - A new proxy's counter starts from our own counter. Frames we originate stay off the ring for
        the reboot interval.
-     - ``top reboot_interval``, ``top proxy_seq_seed``
-     - see README
+     - ``top reboot_interval``, ``top proxy_seq_seed``, ``ring proxy_return``
+     - closed
    * - 7
      - Three maximum frames admitted to one output in consecutive cycles all saw enough free pages,
        then ran the free list dry midway.
      - data corruption
      - Admission reserves one class maximum frame of pages and releases the rest at the last word.
-     - ``top quota_three_max``, free-list assertion in the queue checker
-     - see README
+     - ``top quota_three_max``, free-list and quota assertions in the queue checker
+     - closed
    * - 8
      - An express quota sized in bytes, while admission needed whole pages, dropped 11 of 12
        conforming frames.
@@ -97,15 +98,15 @@ README lists it as a known issue.
      - requirement missed
      - Length predicted at the header for IPv4, IPv6, ARP, GOOSE, SV, PTP and 802.3.
      - ``top latency_inter_ring``
-     - see README
+     - closed
    * - 12
      - A corrupted sequence number far ahead of the window slid it at the header. A bad FCS cleared
        only the pending bit, so up to 8,129 intact frames of that source fell behind the window.
      - data corruption
      - A sequence ahead of the window, or from a new source, is held only in the pending record, and
        the window slides at a good end.
-     - ``history`` pending tests
-     - open
+     - ``history twin_pending``, ``ring seq_corrupt_ahead``
+     - closed
    * - 13
      - An interlink IPv4 frame whose total length was corrupted to a smaller value was cut at the
        predicted length with ``tuser`` low, so receivers accepted a truncated frame.
@@ -113,22 +114,22 @@ README lists it as a known issue.
      - A frame longer than predicted ends with ``tuser`` set and is sent again whole once its end
        is good. A shorter one is padded and marked.
      - ``top pred_mismatch``
-     - see README
+     - closed
    * - 14
      - An interlink frame with a flipped SA bit was learned as a proxy under a ring node's MAC, and
        that node's frames were then removed from the ring as our own.
      - data corruption
      - A new proxy is provisional until its frame ends good, and is removed at a bad end. A
        provisional proxy does not remove a ring frame whose SA is a known ring node.
-     - ``top proxy_bad_fcs``
-     - see README
+     - ``top proxy_bad_fcs``, ``ring proxy_fcs_leaves_none``
+     - closed
    * - 15
      - A ring frame refused by a full interlink queue kept its deliver bit, so its intact twin was
        discarded later.
      - data corruption
      - Separate interlink and host bitmaps, and a refused direction is cleared at the frame's end.
-     - ``top refused_twin``
-     - see README
+     - ``top refused_twin``, ``history refused``
+     - closed
    * - 16
      - Policers counted stream bytes while the wire carries 24 more per frame, so two conforming
        express flows of short frames overloaded an output.
@@ -141,9 +142,54 @@ README lists it as a known issue.
        saw one frame with a good status.
      - data corruption
      - Every output sends one beat with ``tlast`` and ``tuser`` after reset, before any frame.
-     - ``top reset_marker``
-     - see README
+     - ``top reset_marker``, ``top reset_sources_active``
+     - closed
 
 The review also noted that a ring frame is forwarded at most once, so nodes on one side of this
 block see a far sender's frames on one port only. That is kept as the requirements fix it, and the
 specification says so.
+
+Review of the RTL
+-----------------
+
+The RTL was then read by designers who had not written it, looking for faults they could show. The
+findings below were fixed or settled in the specification. The unit reviews also confirmed many
+cases (pointer wraps, free list and reservations, bypass merges, provisional proxies, X masking after
+the init walk) without finding a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 34 20
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - Every input accepted a beat in the first cycle of a reset, because ``tready`` came from a
+       flop that clears only at the end of that cycle.
+     - requirement missed
+     - ``tready`` is gated by ``rst_n``.
+     - ``top reset_sources_active``, reset assertion in the ingress checker
+   * - The history stash's choice of the oldest entry to relocate was a chain of eight
+       compare-and-select steps, 0.61 ns past the 3.0 ns cycle at the slow corner before wires.
+       The choice of the entry to overwrite had 18 ps left.
+     - timing
+     - All pairs are compared at once, and the relocation choice is registered first. The worst
+       path of the lookup with the history is 1.72 ns before wires.
+     - Yosys and OpenSTA run of ``crs_lookup``, the put-choice assertions in the history checker
+   * - A commit that only cleared refused directions did not refresh the entry's age.
+     - requirement missed
+     - Every header test or commit that writes an entry refreshes its age.
+     - none yet, see the README
+   * - Frames longer than their class maximum had no specified outcome.
+     - specification gap
+     - The specification states that the frame is ended with an error at its last reserved word.
+     - ``top oversize_class``
+   * - Stale entries still count toward the node and proxy limits until the sweep removes them.
+     - specification gap
+     - The specification states it, with the bound of one sweep pass.
+     - ``top aging``
+   * - The egress buffer word layout was written and read with separate literals.
+     - style
+     - One set of field macros in ``crs_defs.vh``.
+     - every queue test
