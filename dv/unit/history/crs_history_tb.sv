@@ -216,6 +216,7 @@ module crs_history_tb;
 
   // CLOCK AND CYCLE COUNT
   longint cycle;
+  longint ticks;
   bit     running = 1'b1;
 
   // The clock stops at the verdict so that the verdict stays the last line of the log.
@@ -248,6 +249,7 @@ module crs_history_tb;
   typedef struct packed {
     logic [15:0]      base;
     logic [2:0][63:0] seen;
+    logic [63:0]      stamp;  // tick of the last write
   } entry_t;
 
   typedef struct packed {
@@ -267,6 +269,16 @@ module crs_history_tb;
 
   function automatic logic [15:0] distance_of(logic [47:0] mac, logic [15:0] seq);
     return seq - model_table[mac].base;
+  endfunction
+
+  // Stamps are taken at issue, so directed tests keep their ops away from a tick.
+  function automatic void touch(logic [47:0] mac);
+    model_table[mac].stamp = 64'(ticks);
+  endfunction
+
+  function automatic void forget_stale(logic [47:0] mac);
+    if (model_table.exists(mac) && 64'(ticks) - model_table[mac].stamp >= 64'(cfg_hist_forget))
+      model_table.delete(mac);
   endfunction
 
   function automatic void set_bits(logic [47:0] mac, logic [15:0] seq, logic [2:0] dirs);
@@ -295,6 +307,7 @@ module crs_history_tb;
     record.state = ST_AHEAD;
 
     // table lookup
+    forget_stale(mac);
     if (model_table.exists(mac)) begin
       distance = distance_of(mac, seq);
       if (distance < 64) begin
@@ -322,7 +335,10 @@ module crs_history_tb;
     end else begin
       dup = (from_table | from_record) & wanted;
       record.taken = wanted & ~dup;
-      if (record.state == ST_IN) set_bits(mac, seq, record.taken);
+      if (record.state == ST_IN && record.taken != 0) begin
+        set_bits(mac, seq, record.taken);
+        touch(mac);
+      end
     end
     records[port] = record;
   endfunction
@@ -340,15 +356,18 @@ module crs_history_tb;
     record = records[port];
     records[port] = '0;
     if (!record.busy) return 0;
+    forget_stale(record.mac);
     given_back = good ? refused & record.taken : 3'b000;
     lost = (record.relied & given_back) != 0;
     record.taken = record.taken & ~given_back;
 
     if (good && given_back != 0 && record.state == ST_IN && model_table.exists(record.mac)) begin
       distance = distance_of(record.mac, record.seq);
-      if (distance < 64)
+      if (distance < 64) begin
         for (int k = 0; k < 3; k++)
         if (given_back[k]) model_table[record.mac].seen[k][distance[5:0]] = 1'b0;
+        touch(record.mac);
+      end
     end
 
     if (!good) begin
@@ -368,6 +387,7 @@ module crs_history_tb;
         entry.base = record.seq - 16'd63;
         model_table[record.mac] = entry;
         created[record.mac] = 1'b1;
+        touch(record.mac);
       end else begin
         distance = distance_of(record.mac, record.seq);
         if (distance >= 16'd32768) return lost;
@@ -377,9 +397,11 @@ module crs_history_tb;
           for (int k = 0; k < 3; k++) entry.seen[k] = shift >= 64 ? 64'd0 : entry.seen[k] >> shift;
           entry.base = entry.base + shift;
           model_table[record.mac] = entry;
+          touch(record.mac);
         end
       end
       set_bits(record.mac, record.seq, record.taken);
+      if (record.taken != 0) touch(record.mac);
     end
     return lost;
   endfunction
@@ -808,7 +830,6 @@ module crs_history_tb;
   // TICK
   int tick_period;
   int tick_count;
-  longint ticks;
   always @(negedge clk) begin
     tick = 1'b0;
     if (!rst_n) begin
@@ -1247,9 +1268,48 @@ module crs_history_tb;
 
     // eight ticks without an update, past a forget time of six
     while (tick_count != tick_period / 2) @(negedge clk);
-    model_table.delete(gone_mac);
     expect_dup(0, gone_mac, 16'd70, ALL_DIRS, 3'b000, 0);
     expect_dup(0, busy_mac, busy_seq - 16'd3, ALL_DIRS, ALL_DIRS, 0);
+  endtask
+
+  task automatic wait_mid_tick(longint target);
+    while (ticks < target || tick_count != tick_period / 2) @(negedge clk);
+  endtask
+
+  // A commit that only gives a refused direction back still writes the entry, so it renews the
+  // age that the header gave. Both sources see the same ops, and only the probe times differ.
+  task automatic test_refused_age();
+    logic   [47:0] kept_mac;
+    logic   [47:0] gone_mac;
+    longint        start;
+    tick_period = 600;
+    cfg_hist_forget = 16'd6;
+    kept_mac = random_mac();
+    gone_mac = random_mac();
+
+    // windows 37 to 100, headers of 90 set forward and interlink
+    wait_mid_tick(ticks);
+    start = ticks;
+    frame(0, kept_mac, 16'd100, DIR_HOST);
+    frame(1, gone_mac, 16'd100, DIR_HOST);
+    test_op(0, kept_mac, 16'd90, DIR_FWD | DIR_INTER);
+    test_op(1, gone_mac, 16'd90, DIR_FWD | DIR_INTER);
+    drain();
+
+    // good ends three ticks later with interlink refused
+    wait_mid_tick(start + 3);
+    end_op(0, kept_mac, 16'd90, 1, 2, DIR_INTER);
+    end_op(1, gone_mac, 16'd90, 1, 2, DIR_INTER);
+    drain();
+
+    // seven ticks after the headers, four after the commits
+    wait_mid_tick(start + 7);
+    expect_dup(1, kept_mac, 16'd90, ALL_DIRS, DIR_FWD, 0);
+
+    // seven ticks after the commits
+    wait_mid_tick(start + 10);
+    expect_dup(0, gone_mac, 16'd90, ALL_DIRS, 3'b000, 0);
+    expect_dup(1, gone_mac, 16'd100, DIR_HOST, 3'b000, 0);
   endtask
 
   // Refused directions come with the COMMIT, four cycles after it issues.
@@ -1519,6 +1579,7 @@ module crs_history_tb;
       "two_keys":     test_two_keys();
       "full_set":     test_full_set();
       "forget":       test_forget();
+      "refused_age":  test_refused_age();
       "random":       test_random(48, 20000, 0, 0);
       "random_many":  test_random(600, 20000, 0, 1);
       "random_small": test_random(40, 10000, 1, 1);
