@@ -180,7 +180,7 @@ the init walk) without finding a fault.
    * - A commit that only cleared refused directions did not refresh the entry's age.
      - requirement missed
      - Every header test or commit that writes an entry refreshes its age.
-     - none yet, see the README
+     - ``history refused_age``
    * - Frames longer than their class maximum had no specified outcome.
      - specification gap
      - The specification states that the frame is ended with an error at its last reserved word.
