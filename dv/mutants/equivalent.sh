@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Proves one mutant equivalent with eqy: dv/mutants/equivalent.sh <id>.
+set -u
+id=$1
+table=dv/mutants/mutants.tsv
+row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "FAIL $id is not in $table"; exit 1; }
+IFS=$'\t' read -r _ file line _ _ old new _ _ <<<"$row"
+configs=dv/mutants/eqy/$id
+compgen -G "$configs/*.eqy" >/dev/null || { echo "FAIL no eqy configuration in $configs"; exit 1; }
+
+dir=build/mutants/eqy_$id
+rm -rf "$dir"
+mkdir -p "$dir"
+cp rtl/crs_defs.vh "$configs"/* "$dir/"
+cp "$file" "$dir/gold.v"
+if ! OLD=$old NEW=$new awk -v number="$line" '
+  { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0; trimmed[NR] = text }
+  END {
+    target = 0
+    if (trimmed[number] == ENVIRON["OLD"]) target = number
+    else for (i = 1; i <= NR; i++) if (trimmed[i] == ENVIRON["OLD"]) { hits++; target = i }
+    if (target == 0 || hits > 1) exit 3
+    for (i = 1; i <= NR; i++) {
+      if (i == target) { match(lines[i], /^[ \t]*/); print substr(lines[i], 1, RLENGTH) ENVIRON["NEW"] }
+      else print lines[i]
+    }
+  }' "$file" >"$dir/gate.v"; then
+  echo "FAIL line gone from $file"
+  exit 1
+fi
+
+failed=0
+for config in "$dir"/*.eqy; do
+  name=$(basename "$config" .eqy)
+  if (cd "$dir" && timeout 600 eqy -f "$name.eqy" >"$name.log" 2>&1) && grep -q 'DONE (PASS' "$dir/$name.log"; then
+    echo "PASS $id $name"
+  else
+    echo "FAIL $id $name, see $dir/$name.log"
+    failed=1
+  fi
+done
+exit $failed

@@ -1,0 +1,13 @@
+[gold]
+read_verilog -I. gold.v wrap_reason.v
+prep -flatten -top rules_wrap
+rename -hide w:* i:* o:* %u %d
+
+[gate]
+read_verilog -I. gate.v wrap_reason.v
+prep -flatten -top rules_wrap
+rename -hide w:* i:* o:* %u %d
+
+[strategy sat]
+use sat
+depth 1

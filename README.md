@@ -90,8 +90,30 @@ with the output idle. The target is 96 cycles.
 | interlink to ring, unknown length, 66 / 306 / 1,006 bytes out | 168 / 808 / 2,676 | 96, known miss | `make test` (`latency_inter_ring`) |
 | host to ring, 66 / 506 bytes out | 170 / 1,343 | held by design | `make test` (`latency_inter_ring`) |
 
-RESULTS_MORE
+Other figures, with the target that measured each:
+
+| Figure | Value | Measured by |
+|---|---|---|
+| minimum frames at line rate on all four ports | every drop counted as `DROP_NORMAL` at the oversubscribed outputs (358, 358, 337 and 0 at A, B, interlink and host) | `make test` (`line_rate_all`) |
+| 768 sources on a 64-node ring, 1% loss and 1% FCS corruption on the block's links | no frame delivered or forwarded twice, none lost, history stash high-water 7 of 8, no stash overwrite | `make test` (`ring_768`) |
+| time from reset to `tready` and `STATUS.init_done` | 258 and 261 cycles | `make test` (`reset_sources_active`) |
+| full design synthesis, ASAP7 slow corner, 3.0 ns | 291,868 cells, worst setup slack +396.7 ps (run before the last RTL changes) | `make synth` |
+| editor layout | routed, 0 DRC violations, setup +977.9 ps, hold +1.4 ps | `make pnr TOP=crs_egress_editor` |
+| history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 22, stash not reached | `make formal` |
+| Murphi models | duplicate discard, 1,017,711 states, and history pipeline, 844,604 states, no error | `make model` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a feature not built yet, a missed target or a weakness, with its reason.
+
+- The match-action classifier and its policers are not built. Every frame takes the default action, so there is no express traffic yet, and the express latency bound is not measured.
+- Supervision frames are neither sent nor received, and the proxy sweep does not yet tell a supervision generator when a frame is due. The node table's "how learned" field is always data.
+- The register map has no table windows (rules, policers, node, proxy and history reads), so the firmware calls `rule_write`, `police_set`, `forget_set` and `node_read` have no register sequence yet.
+- Interlink frames of an unknown length toward the ring, and every host frame, are held until complete and miss the 96-cycle target by design (figures above).
+- The coverage target is not in CI yet, because the units above are not built. The test plan lists its cover points.
+- The bounded proof of the history pipeline reaches depth 22. The first stash overflow needs 37 steps, so the stash is covered by simulation and a cover trace only.
+- The full design (about 292,000 cells) is too large for a layout run here, so `make pnr` runs unit by unit. Only the editor and the egress queue have been taken through the flow, and the gate-level check from X in Icarus is not built.
+- `crs_ram_sp` has no reset port. Its two control flops load every cycle, which relies on every user driving `ce` low or writing during reset, as all of them do.
+- Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
+- A stale node or proxy entry counts toward the 256 or 512 limit until the sweep removes it, at most one sweep pass later, as the specification states.
+- Some mutants still survive without a test or a proof. They are listed in `dv/mutants/mutants.tsv` with status `open` and their reason, and `make mutants` reports them without failing. Most are reset values of data registers that are always written before they are read, and stash or write-buffer paths of the node and proxy tables that no port-level test can steer to, because the hash is not visible at the ports.
