@@ -1,10 +1,10 @@
 [gold]
-read_verilog -I. gold.v wrap_outputs.v
+read_verilog -I. gold.v wrap.v
 prep -flatten -top rules_wrap
 rename -hide w:* i:* o:* %u %d
 
 [gate]
-read_verilog -I. gate.v wrap_outputs.v
+read_verilog -I. gate.v wrap.v
 prep -flatten -top rules_wrap
 rename -hide w:* i:* o:* %u %d
 

@@ -1,10 +1,10 @@
 [gold]
-read_verilog -I. gold.v wrap_reason.v
+read_verilog -I. -DREASON_ONLY gold.v wrap.v
 prep -flatten -top rules_wrap
 rename -hide w:* i:* o:* %u %d
 
 [gate]
-read_verilog -I. gate.v wrap_reason.v
+read_verilog -I. -DREASON_ONLY gate.v wrap.v
 prep -flatten -top rules_wrap
 rename -hide w:* i:* o:* %u %d
 

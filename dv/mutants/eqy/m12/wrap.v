@@ -2,7 +2,7 @@ module rules_wrap (
     input  wire [ 1:0] port,
     input  wire [15:0] flags,
     output wire [15:0] all_out,
-    output wire [ 3:0] reason_unused
+    output wire [ 3:0] reason_out
 );
   wire [2:0] dirs;
   wire [3:0] mask;
@@ -32,6 +32,13 @@ module rules_wrap (
       .ev(ev),
       .no_target(no_target)
   );
+  // The reason is proved apart from the other outputs, because eqy would otherwise cut the other
+  // cones at the reason and take it as a free input.
+`ifdef REASON_ONLY
+  assign all_out = 16'd0;
+  assign reason_out = reason;
+`else
   assign all_out = {dirs, mask, ev, no_target};
-  assign reason_unused = 4'd0;
+  assign reason_out = 4'd0;
+`endif
 endmodule
