@@ -72,7 +72,8 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make synth` | ASAP7 synthesis with the slang frontend and OpenSTA at the slow corner | no |
 | `make pnr` | the stock OpenROAD flow through routing, unit by unit with `TOP=` and `RTL_LIST=` | no |
 
-CI prints one line per check and ends with `N passed, N failed`. Test logs are in
+CI prints one line per check and ends with `N passed, N failed`. On an 8-core machine it takes about
+14 minutes, most of it in the 31 mutant builds, which is past the ten-minute aim. Test logs are in
 `build/test/<bench>_<test>_<seed>/`, and tests listed in `dv/tests/known_issues.list` run without
 failing CI.
 
@@ -98,7 +99,7 @@ Other figures, with the target that measured each:
 | 768 sources on a 64-node ring, 1% loss and 1% FCS corruption on the block's links | no frame delivered or forwarded twice, none lost, history stash high-water 7 of 8, no stash overwrite | `make test` (`ring_768`) |
 | time from reset to `tready` and `STATUS.init_done` | 258 and 261 cycles | `make test` (`reset_sources_active`) |
 | full design synthesis, ASAP7 slow corner, 3.0 ns | 291,868 cells, worst setup slack +396.7 ps (run before the last RTL changes) | `make synth` |
-| editor layout | routed, 0 DRC violations, setup +977.9 ps, hold +1.4 ps | `make pnr TOP=crs_egress_editor` |
+| editor layout | routed, 0 DRC violations, setup +977.9 ps, hold +1.4 ps (run before the last editor change) | `make pnr TOP=crs_egress_editor` |
 | history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 22, stash not reached | `make formal` |
 | Murphi models | duplicate discard, 1,017,711 states, and history pipeline, 844,604 states, no error | `make model` |
 
@@ -112,7 +113,7 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - Interlink frames of an unknown length toward the ring, and every host frame, are held until complete and miss the 96-cycle target by design (figures above).
 - The coverage target is not in CI yet, because the units above are not built. The test plan lists its cover points.
 - The bounded proof of the history pipeline reaches depth 22. The first stash overflow needs 37 steps, so the stash is covered by simulation and a cover trace only.
-- The full design (about 292,000 cells) is too large for a layout run here, so `make pnr` runs unit by unit. Only the editor and the egress queue have been taken through the flow, and the gate-level check from X in Icarus is not built.
+- The full design (about 292,000 cells) is too large for a layout run here, so `make pnr` runs unit by unit. Only the editor has been routed so far, and the gate-level check from X in Icarus is not built.
 - `crs_ram_sp` has no reset port. Its two control flops load every cycle, which relies on every user driving `ce` low or writing during reset, as all of them do.
 - Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
 - A stale node or proxy entry counts toward the 256 or 512 limit until the sweep removes it, at most one sweep pass later, as the specification states.
