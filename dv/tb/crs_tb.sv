@@ -751,62 +751,49 @@ module crs_tb;
   function automatic void collect(int port, output bytes_t frames[$], output bit errors[$],
                                   output longint firsts[$], output int epochs[$]);
     bytes_t frame;
+    bytes_t all_bytes;
+    int lengths[$];
     int offset;
-    offset = 0;
-    frames.delete();
-    errors.delete();
-    firsts.delete();
-    epochs.delete();
+
+    // A generate instance takes only a constant index, so each sink is copied by name.
     case (port)
       0: begin
-        foreach (g_port[0].u_sink.frame_length[f]) begin
-          frame.delete();
-          for (int i = 0; i < g_port[0].u_sink.frame_length[f]; i++)
-          frame.push_back(g_port[0].u_sink.frame_bytes[offset+i]);
-          offset += g_port[0].u_sink.frame_length[f];
-          frames.push_back(frame);
-          errors.push_back(g_port[0].u_sink.frame_error[f]);
-          firsts.push_back(g_port[0].u_sink.frame_first_cycle[f]);
-          epochs.push_back(g_port[0].u_sink.frame_epoch[f]);
-        end
+        all_bytes = g_port[0].u_sink.frame_bytes;
+        lengths   = g_port[0].u_sink.frame_length;
+        errors    = g_port[0].u_sink.frame_error;
+        firsts    = g_port[0].u_sink.frame_first_cycle;
+        epochs    = g_port[0].u_sink.frame_epoch;
       end
       1: begin
-        foreach (g_port[1].u_sink.frame_length[f]) begin
-          frame.delete();
-          for (int i = 0; i < g_port[1].u_sink.frame_length[f]; i++)
-          frame.push_back(g_port[1].u_sink.frame_bytes[offset+i]);
-          offset += g_port[1].u_sink.frame_length[f];
-          frames.push_back(frame);
-          errors.push_back(g_port[1].u_sink.frame_error[f]);
-          firsts.push_back(g_port[1].u_sink.frame_first_cycle[f]);
-          epochs.push_back(g_port[1].u_sink.frame_epoch[f]);
-        end
+        all_bytes = g_port[1].u_sink.frame_bytes;
+        lengths   = g_port[1].u_sink.frame_length;
+        errors    = g_port[1].u_sink.frame_error;
+        firsts    = g_port[1].u_sink.frame_first_cycle;
+        epochs    = g_port[1].u_sink.frame_epoch;
       end
       2: begin
-        foreach (g_port[2].u_sink.frame_length[f]) begin
-          frame.delete();
-          for (int i = 0; i < g_port[2].u_sink.frame_length[f]; i++)
-          frame.push_back(g_port[2].u_sink.frame_bytes[offset+i]);
-          offset += g_port[2].u_sink.frame_length[f];
-          frames.push_back(frame);
-          errors.push_back(g_port[2].u_sink.frame_error[f]);
-          firsts.push_back(g_port[2].u_sink.frame_first_cycle[f]);
-          epochs.push_back(g_port[2].u_sink.frame_epoch[f]);
-        end
+        all_bytes = g_port[2].u_sink.frame_bytes;
+        lengths   = g_port[2].u_sink.frame_length;
+        errors    = g_port[2].u_sink.frame_error;
+        firsts    = g_port[2].u_sink.frame_first_cycle;
+        epochs    = g_port[2].u_sink.frame_epoch;
       end
       default: begin
-        foreach (g_port[3].u_sink.frame_length[f]) begin
-          frame.delete();
-          for (int i = 0; i < g_port[3].u_sink.frame_length[f]; i++)
-          frame.push_back(g_port[3].u_sink.frame_bytes[offset+i]);
-          offset += g_port[3].u_sink.frame_length[f];
-          frames.push_back(frame);
-          errors.push_back(g_port[3].u_sink.frame_error[f]);
-          firsts.push_back(g_port[3].u_sink.frame_first_cycle[f]);
-          epochs.push_back(g_port[3].u_sink.frame_epoch[f]);
-        end
+        all_bytes = g_port[3].u_sink.frame_bytes;
+        lengths   = g_port[3].u_sink.frame_length;
+        errors    = g_port[3].u_sink.frame_error;
+        firsts    = g_port[3].u_sink.frame_first_cycle;
+        epochs    = g_port[3].u_sink.frame_epoch;
       end
     endcase
+
+    frames.delete();
+    offset = 0;
+    foreach (lengths[f]) begin
+      frame = all_bytes[offset:offset+lengths[f]-1];
+      offset += lengths[f];
+      frames.push_back(frame);
+    end
   endfunction
 
   // LATENCY REPORT
