@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/crs_ram_sp.v
+rtl/crs_clock_gate.v
 rtl/crs_fifo.v
 rtl/crs_hash_mac.v
 rtl/crs_hash_table.v

@@ -4,3 +4,4 @@ rtl/macros/fakeram7_256x256.v
 rtl/macros/fakeram7_256x32.v
 rtl/macros/fakeram7_256x34.v
 rtl/macros/fakeram7_64x256.v
+rtl/macros/ICGx1_ASAP7_75t_R.v
