@@ -291,9 +291,32 @@ candidates (or its stash entry) in stage 3 and registers the entry, so it sees t
 ops and never inside one. It writes nothing, and it never relocates. The stash
 and the pending records change only at the end of stage 4, and no op is ever in stage 4 while
 another is in stage 3, so they need no bypass. A write that would meet a later op's read is
-deferred one cycle, and that cycle is always free because ops are at least two cycles apart. The
-aging sweep reads and writes only in RAM cycles no op uses, and lookups apply the forget time
-themselves, so a starved sweep never lets a stale entry act as live.
+deferred one cycle, and that cycle is always free because ops are at least two cycles apart.
+
+Ages
+~~~~
+
+An op takes its time in stage 3. A request in cycle ``c`` therefore counts every ``tick`` up to and
+including cycle ``c + 2``. Stage 2 compares the RAM ages against the count that stage 3 will see,
+the stash is searched in stage 3 itself, and stage 4 stamps the entries it writes with the op's
+time. Each write in stages 5 to 7 carries the age of its entry against the current count and adds
+every tick as it moves on, so a bypassed entry is aged and ranked exactly like one read from the
+RAM. With a forget time of 1 an entry written two cycles earlier is already gone for the next op if
+a tick falls between their two times.
+
+Stamps in the entries are 17 bits, one more than the 16-bit time registers. An entry past its
+forget time (at most 65,535 ticks) would read as live again only after 131,072 ticks, so the sweep
+has at least 65,537 ticks to remove it. That is 65,537 cycles at the smallest ``TICK``.
+
+The aging sweep reads and writes only in RAM cycles no op uses. Relocations could take every idle
+slot while the stash holds an entry that finds no place and a tick comes every cycle, so once the
+sweep has waited 16 cycles for its current row, relocation gives way until the row is done. Only
+header and end-of-frame ops and table reads can then delay the row, and it is done within 12
+cycles of the last of them (``a_sweep_bound`` in the history checker). Both ring ports at line
+rate raise at most four history ops in 224 cycles, so without table reads a row takes at most 240
+cycles and a pass of 256 rows at most 61,440 cycles. A table read needs a register write and a
+busy poll of its own, which leaves the same gaps in practice, but that is not checked. Lookups still apply the forget time themselves, so an entry the
+sweep has not reached yet never acts as live.
 
 The ways, rows, stash entries and window width are parameters (``WAYS``, ``ROWS``, ``STASH``,
 ``MAP_LOG``). The product uses 4 ways of 256 rows, 8 stash entries and a window of 64, and the

@@ -477,11 +477,15 @@ oldest goes to the stash. When the stash is full too, its oldest entry is overwr
 header test or commit that writes an entry updates its age. An entry whose last update is
 ``HIST_FORGET`` ticks or more in the past is forgotten.
 
+Each header and end-of-frame op has one time, the number of ticks up to and including the second
+cycle after it issues. It measures every age against that time and stamps what it writes with it. This holds for an entry whose write
+is still in the pipeline as for one in the table, so with ``HIST_FORGET`` at 1 an op finds an entry
+forgotten as soon as one tick separates its count from the count of the op that last wrote the
+entry, however closely the two ops follow each other.
+
 An insert sees the table as every op issued before it has left it, ages included, however closely
 it follows them. Two new sources of one set that commit in back-to-back ops therefore never take the
-same slot. An entry that an earlier op has created or refreshed in the current tick is younger than
-every entry last written in an earlier tick, even while its write is still in the pipeline. When
-several entries share the oldest age, which of them goes is free.
+same slot. When several entries share the oldest age, which of them goes is free.
 
 Table hashing
 ~~~~~~~~~~~~~
@@ -963,9 +967,11 @@ changes nothing (a read of an unmapped address returns 0).
 
 Time values are kept as 16-bit tick stamps, so a forget time or interval must be below 65,536
 ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
-has removed it yet. An entry that the sweep had not reached within 65,536 ticks of its last update
-would read as live again. A sweep pass takes a few thousand cycles at line-rate load, so this cannot
-happen with ``TICK`` at 1,024 cycles or more. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+has removed it yet. History entries keep one more stamp bit, and the history sweep visits every row
+at least once in 61,440 cycles with the ring ports at line rate, so a history entry never reads as
+live again. A node or proxy entry that its sweep had not reached within 65,536 ticks of its last update
+would read as live again. Their sweep pass takes a few thousand cycles at line-rate load, so this
+cannot happen with ``TICK`` at 1,024 cycles or more. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
 
 Command registers
 ~~~~~~~~~~~~~~~~~

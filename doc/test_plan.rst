@@ -38,7 +38,10 @@ Features and their tests
        ``history twin_pending``, ``history refused``, ``history random_refused``
    * - stash, relocation and aging (Table capacity and aging)
      - ``history full_set``, ``history evict_twin``, ``history forget`` and their ``_reloc`` forms,
-       ``history set_race``, ``history set_race_aged``, ``history set_race_touch``, ``top aging``,
+       ``history set_race``, ``history set_race_aged``, ``history set_race_touch``,
+       ``history forget_flight`` (forget time 1 with a tick inside the bypass window),
+       ``history sweep_starve`` (relocation in every idle slot past two wraps of the tick stamp),
+       ``top aging``,
        ``ring ring_768`` (stash
        high-water mark from ``HIST_STASH``), ``ring history_crowd``
    * - table hashing (Table hashing)

@@ -32,7 +32,8 @@ module crs_history_formal (
   localparam int F_BASE = 1 + 48;
   localparam int F_MAP = F_BASE + 16;
   localparam int F_AGE = F_MAP + DIR_W * (1 << MAP_LOG);
-  localparam int ENTRY_W = F_AGE + `CRS_STAMP_W;
+  localparam int STAMP_W = `CRS_STAMP_W + 1;
+  localparam int ENTRY_W = F_AGE + STAMP_W;
 
   // SOURCES
   // Five sources share the rows 1 and 1 of the two ways, and a sixth sits in rows 0 and 0.
@@ -154,9 +155,9 @@ module crs_history_formal (
   endfunction
 
   function automatic logic young(input logic [ENTRY_W-1:0] entry);
-    logic [15:0] elapsed;
-    elapsed = u_history.now_reg - entry[F_AGE+:16];
-    return !entry[F_VALID] || !elapsed[15];
+    logic [STAMP_W-1:0] elapsed;
+    elapsed = u_history.now_reg - entry[F_AGE+:STAMP_W];
+    return !entry[F_VALID] || elapsed < STAMP_W'(32768);
   endfunction
 
   always_comb begin
@@ -187,13 +188,14 @@ module crs_history_formal (
         end
       end
 
-      assume (u_history.now_reg == 16'h0000);
+      assume (u_history.now_reg == '0);
       assume (!u_history.init_busy_reg);
       assume (!u_history.s1_valid_reg && !u_history.s2_valid_reg);
       assume (!u_history.s3_valid_reg && !u_history.s4_valid_reg);
       assume (!u_history.s5_write_reg && !u_history.s6_write_reg && !u_history.s7_write_reg);
       assume (!u_history.s6_defer_reg);
       assume (u_history.sweep_state_reg == 2'd0);
+      assume (u_history.sweep_wait_reg == '0);
       assume (u_history.rec_valid_reg == 2'b00);
       assume (!u_history.rsp_valid_reg && !u_history.ev_stash_ovf_reg);
       assume (!u_history.ev_twin_loss_reg && !u_history.ev_behind_reg);
@@ -290,6 +292,12 @@ module crs_history_formal (
     return (tick && age != AGE_MAX) ? age + 1'b1 : age;
   endfunction
 
+  logic tick_before;
+
+  always_ff @(posedge clk) begin
+    tick_before <= tick;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken[0]      <= '0;
@@ -303,8 +311,11 @@ module crs_history_formal (
       taken_age[1]  <= aged(taken_age[1]);
       committed_age <= aged(committed_age);
 
-      // header of the watched frame writes its entry in stage 4
-      if (test_at[DIRS_AT] && watch_at[DIRS_AT]) taken_age[stage4_side] <= tick ? 1 : 0;
+      // header of the watched frame writes its entry in stage 4, stamped with
+      // the tick count of stage 3
+      if (test_at[DIRS_AT] && watch_at[DIRS_AT]) begin
+        taken_age[stage4_side] <= AGE_W'(tick_before) + AGE_W'(tick);
+      end
 
       // answer opens the copy's record
       if (rsp_valid) begin

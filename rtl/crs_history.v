@@ -50,6 +50,7 @@ module crs_history #(
   localparam TOP = MAP_W - 1;
   localparam DIR_W = `CRS_DIR_W;
   localparam STAMP_W = `CRS_STAMP_W;
+  localparam AGE_W = STAMP_W + 1;  // one bit over the stamp, so an age cannot wrap before a sweep
   localparam integer ROW_LAST = ROWS - 1;
   localparam [ROW_W-1:0] LAST_ROW = ROW_LAST[ROW_W-1:0];
 
@@ -59,20 +60,24 @@ module crs_history #(
   localparam F_BASE = F_MAC + MAC_W;
   localparam F_MAP = F_BASE + SEQ_W;
   localparam F_AGE = F_MAP + DIR_W * MAP_W;
-  localparam ENTRY_W = F_AGE + STAMP_W;
+  localparam ENTRY_W = F_AGE + AGE_W;
 
   localparam STASH_W = (STASH > 1) ? $clog2(STASH) : 1;
 
   genvar way;
 
   // TICK STAMP
-  reg [STAMP_W-1:0] now_reg;
+  // An op takes its time in stage 3. Stage 2 measures ages against now_ahead,
+  // which is the tick count stage 3 will see.
+  reg  [AGE_W-1:0] now_reg;
+  wire [AGE_W-1:0] now_ahead = tick ? now_reg + 1'b1 : now_reg;
+  wire [AGE_W-1:0] forget = {1'b0, cfg_hist_forget};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      now_reg <= {STAMP_W{1'b0}};
-    end else if (tick) begin
-      now_reg <= now_reg + 1'b1;
+      now_reg <= {AGE_W{1'b0}};
+    end else begin
+      now_reg <= now_ahead;
     end
   end
 
@@ -96,16 +101,24 @@ module crs_history #(
 
   // STAGE 0 HASH
   // A request of kind NONE relocates the stash entry the stash offers, and
-  // carries that entry's age stamp in the sequence field. With req_read set it
-  // reads one slot instead and changes nothing.
+  // carries the low bits of that entry's age stamp in the sequence field. With
+  // req_read set it reads one slot instead and changes nothing.
   localparam SLOT_W = `CRS_TBL_SLOT_W;
   localparam integer STASH_SLOT = (WAYS * ROWS) / STASH;
+
+  // Relocation gives way once the sweep has waited SWEEP_WAIT cycles for its
+  // row, because relocations in every idle slot would starve it for good.
+  localparam SWEEP_WAIT = 16;
+  localparam WAIT_W = $clog2(SWEEP_WAIT + 1);
+
+  reg [WAIT_W-1:0] sweep_wait_reg;
+  wire sweep_due = sweep_wait_reg == SWEEP_WAIT[WAIT_W-1:0];
 
   wire move_valid;
   wire [MAC_W-1:0] move_mac;
   wire [STAMP_W-1:0] move_age;
   wire side = req_valid && !init_busy_reg && (req_kind == `CRS_HOPK_NONE);
-  wire relocate = side && !req_read && move_valid;
+  wire relocate = side && !req_read && move_valid && !sweep_due;
   wire read_slot = side && req_read;
   wire issue = relocate || read_slot || (req_valid && !init_busy_reg && (req_kind != `CRS_HOPK_NONE));
   wire [MAC_W-1:0] issue_mac = relocate ? move_mac : req_mac;
@@ -304,19 +317,19 @@ module crs_history #(
   endgenerate
 
   // STAGE 2 SLOT ATTRIBUTES
-  reg [        WAYS-1:0] s3_ram_match_reg;
-  reg [        WAYS-1:0] s3_ram_stale_reg;
-  reg [WAYS*STAMP_W-1:0] s3_ram_elapsed_reg;
-  reg [        WAYS-1:0] ram_match;
-  reg [        WAYS-1:0] ram_stale;
-  reg [WAYS*STAMP_W-1:0] ram_elapsed;
+  reg [      WAYS-1:0] s3_ram_match_reg;
+  reg [      WAYS-1:0] s3_ram_stale_reg;
+  reg [WAYS*AGE_W-1:0] s3_ram_elapsed_reg;
+  reg [      WAYS-1:0] ram_match;
+  reg [      WAYS-1:0] ram_stale;
+  reg [WAYS*AGE_W-1:0] ram_elapsed;
 
   always @(*) begin : b_slot_attr
     integer w;
     for (w = 0; w < WAYS; w = w + 1) begin
       ram_match[w] = ram_rdata[w*ENTRY_W+F_MAC+:MAC_W] == s2_mac_reg;
-      ram_elapsed[w*STAMP_W+:STAMP_W] = now_reg - ram_rdata[w*ENTRY_W+F_AGE+:STAMP_W];
-      ram_stale[w] = ram_elapsed[w*STAMP_W+:STAMP_W] >= cfg_hist_forget;
+      ram_elapsed[w*AGE_W+:AGE_W] = now_ahead - ram_rdata[w*ENTRY_W+F_AGE+:AGE_W];
+      ram_stale[w] = ram_elapsed[w*AGE_W+:AGE_W] >= forget;
     end
   end
 
@@ -326,21 +339,32 @@ module crs_history #(
     s3_ram_match_reg    <= ram_match;
     s3_ram_stale_reg    <= ram_stale;
     s3_ram_elapsed_reg  <= ram_elapsed;
-    s3_move_elapsed_reg <= now_reg - s2_seq_reg;
+    s3_move_elapsed_reg <= now_ahead[STAMP_W-1:0] - s2_seq_reg;
   end
 
   // STAGE 3 BYPASS AND SLOT CHOICE
   // The read data is still held in this cycle, because the next op reads two
   // cycles after this one at the earliest. Ops in stages 5 to 7 have entries
-  // that this op's read may have missed, and the youngest of them wins.
-  reg  [ENTRY_W-1:0] slot_entry                        [0:WAYS-1];
+  // that this op's read may have missed, and the youngest of them wins. Each
+  // carries its age against the current tick count, so an entry written just
+  // before a tick is aged like one already in the RAM.
+  reg  [  AGE_W-1:0] s5_elapsed_reg;
+  reg  [  AGE_W-1:0] s6_elapsed_reg;
+  reg  [  AGE_W-1:0] s7_elapsed_reg;
+  wire               s5_stale = s5_elapsed_reg >= forget;
+  wire               s6_stale = s6_elapsed_reg >= forget;
+  wire               s7_stale = s7_elapsed_reg >= forget;
+
+  reg  [ENTRY_W-1:0] slot_entry                          [0:WAYS-1];
   reg  [   WAYS-1:0] slot_flight;
   reg  [   WAYS-1:0] slot_hit;
   reg  [   WAYS-1:0] slot_free;
-  reg  [  STAMP_W:0] slot_key                          [0:WAYS-1];
+  reg  [  AGE_W-1:0] slot_key                            [0:WAYS-1];
   reg  [  ROW_W-1:0] slot_row;
   reg                slot_match;
   reg                slot_stale;
+  reg  [  AGE_W-1:0] flight_elapsed;
+  reg                flight_stale;
   wire [  WAY_W-1:0] pick_oldest;
   reg  [  WAY_W-1:0] pick_way;
   reg                pick_hit;
@@ -354,28 +378,33 @@ module crs_history #(
     for (w = 0; w < WAYS; w = w + 1) begin
       slot_row = s3_rows_reg[w*ROW_W+:ROW_W];
       slot_flight[w] = 1'b1;
+      flight_elapsed = s5_elapsed_reg;
+      flight_stale = s5_stale;
       if (s5_write_reg && (s5_way_reg == w[WAY_W-1:0]) && (s5_row_reg == slot_row)) begin
         slot_entry[w] = s5_entry_reg;
       end else if (s6_write_reg && (s6_way_reg == w[WAY_W-1:0]) && (s6_row_reg == slot_row)) begin
-        slot_entry[w] = s6_entry_reg;
+        slot_entry[w]  = s6_entry_reg;
+        flight_elapsed = s6_elapsed_reg;
+        flight_stale   = s6_stale;
       end else if (s7_write_reg && (s7_way_reg == w[WAY_W-1:0]) && (s7_row_reg == slot_row)) begin
-        slot_entry[w] = s7_entry_reg;
+        slot_entry[w]  = s7_entry_reg;
+        flight_elapsed = s7_elapsed_reg;
+        flight_stale   = s7_stale;
       end else begin
         slot_entry[w]  = ram_rdata[w*ENTRY_W+:ENTRY_W];
         slot_flight[w] = 1'b0;
       end
 
-      // An entry still in flight was written this tick and is never stale.
       slot_match = slot_flight[w] ? (slot_entry[w][F_MAC+:MAC_W] == s3_mac_reg) :
           s3_ram_match_reg[w];
-      slot_stale = !slot_flight[w] && s3_ram_stale_reg[w];
+      slot_stale = slot_flight[w] ? flight_stale : s3_ram_stale_reg[w];
+      slot_key[w] = slot_flight[w] ? flight_elapsed : s3_ram_elapsed_reg[w*AGE_W+:AGE_W];
       slot_hit[w] = slot_entry[w][F_VALID] && slot_match && !slot_stale;
       slot_free[w] = !slot_entry[w][F_VALID] || slot_stale;
-      slot_key[w] = {!slot_flight[w], s3_ram_elapsed_reg[w*STAMP_W+:STAMP_W]};
     end
   end
 
-  // oldest live slot, in-flight slots last, ties to the lower way
+  // oldest live slot, ties to the lower way
   generate
     if (WAYS == 4) begin : g_oldest4
       wire [WAY_W-1:0] pick_low = (slot_key[1] > slot_key[0]) ? 2'd1 : 2'd0;
@@ -435,6 +464,7 @@ module crs_history #(
   wire [STASH_W-1:0] stash_hit_index;
   wire [STASH_W:0] stash_live_count;
   wire [ENTRY_W-1:0] stash_hit_entry;
+  wire [AGE_W-1:0] stash_hit_elapsed;
   wire [STASH_W-1:0] stash_put_index;
   wire stash_put_live;
   wire stash_peek_valid;
@@ -449,31 +479,33 @@ module crs_history #(
       .ENTRY_W(ENTRY_W),
       .F_MAC  (F_MAC),
       .F_AGE  (F_AGE),
+      .AGE_W  (AGE_W),
       .INDEX_W(STASH_W)
   ) u_stash (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tick       (tick),
-      .now        (now_reg),
-      .forget     (cfg_hist_forget),
-      .find_mac   (move_now ? s4_mac_reg : s3_mac_reg),
-      .find_hit   (stash_hit),
-      .find_index (stash_hit_index),
-      .find_entry (stash_hit_entry),
-      .put_index  (stash_put_index),
-      .put_live   (stash_put_live),
-      .move_valid (move_valid),
-      .move_mac   (move_mac),
-      .move_age   (move_age),
-      .claim      (relocate),
-      .write      (stash_write),
-      .write_valid(stash_write_valid),
-      .write_index(stash_write_index),
-      .write_entry(stash_write_entry),
-      .live_count (stash_live_count),
-      .peek_index (s3_index_reg),
-      .peek_valid (stash_peek_valid),
-      .peek_entry (stash_peek_entry)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tick        (tick),
+      .now         (now_reg),
+      .forget      (forget),
+      .find_mac    (move_now ? s4_mac_reg : s3_mac_reg),
+      .find_hit    (stash_hit),
+      .find_index  (stash_hit_index),
+      .find_entry  (stash_hit_entry),
+      .find_elapsed(stash_hit_elapsed),
+      .put_index   (stash_put_index),
+      .put_live    (stash_put_live),
+      .move_valid  (move_valid),
+      .move_mac    (move_mac),
+      .move_age    (move_age),
+      .claim       (relocate),
+      .write       (stash_write),
+      .write_valid (stash_write_valid),
+      .write_index (stash_write_index),
+      .write_entry (stash_write_entry),
+      .live_count  (stash_live_count),
+      .peek_index  (s3_index_reg),
+      .peek_valid  (stash_peek_valid),
+      .peek_entry  (stash_peek_entry)
   );
 
   assign stash_fill = stash_live_count;
@@ -483,7 +515,7 @@ module crs_history #(
   // moves, so the stash keeps the oldest entries and no two entries can keep
   // trading places.
   wire               s3_move = (s3_kind_reg == `CRS_HOPK_NONE) && !s3_read_reg;
-  wire               move_older = slot_key[pick_oldest] > {1'b1, s3_move_elapsed_reg};
+  wire               move_older = slot_key[pick_oldest] > {1'b0, s3_move_elapsed_reg};
   wire               move_fits = !pick_hit && stash_hit && (!pick_evict || move_older);
 
   reg                s4_hit_reg;
@@ -497,6 +529,8 @@ module crs_history #(
   reg  [  ROW_W-1:0] s4_row_reg;
   reg  [STASH_W-1:0] s4_stash_index_reg;  // entry found, or place for the victim
   reg  [ENTRY_W-1:0] s4_entry_reg;
+  reg  [  AGE_W-1:0] s4_now_reg;  // the op's time
+  reg  [  AGE_W-1:0] s4_move_elapsed_reg;  // age of the stash entry found, at stage 4
 
   always @(posedge clk) begin
     s4_hit_reg <= pick_hit || stash_hit;
@@ -510,6 +544,8 @@ module crs_history #(
     s4_row_reg <= s3_rows_reg[pick_way*ROW_W+:ROW_W];
     s4_stash_index_reg <= (!pick_hit && stash_hit) ? stash_hit_index : stash_put_index;
     s4_entry_reg <= (!pick_hit && stash_hit && !s3_move) ? stash_hit_entry : slot_entry[pick_way];
+    s4_now_reg <= now_reg;
+    s4_move_elapsed_reg <= stash_hit_elapsed + {{(AGE_W - 1) {1'b0}}, tick};
   end
 
   // STAGE 4 WINDOW
@@ -548,6 +584,7 @@ module crs_history #(
   reg  [  DIR_W-1:0] drop_dirs;  // pending bits to clear
   reg                place;  // commit of a held frame, slide or allocate
   reg                write;
+  reg                stamped;  // entry_next takes the op's time
   reg                twin_loss;
   reg  [ENTRY_W-1:0] entry_next;
 
@@ -580,26 +617,32 @@ module crs_history #(
 
     entry_next = s4_entry_reg;
     write = 1'b0;
+    stamped = 1'b0;
     if (move) begin
       entry_next = stash_hit_entry;
     end else if (place && !s4_hit_reg) begin
       entry_next[F_VALID] = 1'b1;
       entry_next[F_MAC+:MAC_W] = s4_mac_reg;
       entry_next[F_BASE+:SEQ_W] = top_base;
-      entry_next[F_AGE+:STAMP_W] = now_reg;
+      entry_next[F_AGE+:AGE_W] = s4_now_reg;
       for (k = 0; k < DIR_W; k = k + 1) begin
         entry_next[F_MAP+k*MAP_W+:MAP_W] = {set_dirs[k], {(MAP_W - 1) {1'b0}}};
       end
-      write = 1'b1;
+      write   = 1'b1;
+      stamped = 1'b1;
     end else if (place && s4_hit_reg && !in_window && !behind) begin
-      entry_next[F_BASE+:SEQ_W]  = top_base;
-      entry_next[F_AGE+:STAMP_W] = now_reg;
+      entry_next[F_BASE+:SEQ_W] = top_base;
+      entry_next[F_AGE+:AGE_W]  = s4_now_reg;
       for (k = 0; k < DIR_W; k = k + 1) begin
         entry_next[F_MAP+k*MAP_W+:MAP_W] = map_slid[k] | {set_dirs[k], {(MAP_W - 1) {1'b0}}};
       end
-      write = 1'b1;
+      write   = 1'b1;
+      stamped = 1'b1;
     end else if (in_window) begin
-      if (test || commit) entry_next[F_AGE+:STAMP_W] = now_reg;
+      if (test || commit) begin
+        entry_next[F_AGE+:AGE_W] = s4_now_reg;
+        stamped = 1'b1;
+      end
       for (k = 0; k < DIR_W; k = k + 1) begin
         entry_next[F_MAP+k*MAP_W+:MAP_W] = (map_now[k] | ({MAP_W{set_dirs[k]}} & position)) &
             ~({MAP_W{drop_dirs[k]}} & position);
@@ -607,6 +650,13 @@ module crs_history #(
       write = |(set_dirs | drop_dirs);
     end
   end
+
+  // Ages of the written entry against the tick count of the next cycle,
+  // computed for each source of its stamp side by side
+  wire [AGE_W-1:0] stamp_elapsed = now_ahead - s4_now_reg;
+  wire [AGE_W-1:0] kept_elapsed = now_ahead - s4_entry_reg[F_AGE+:AGE_W];
+  wire [AGE_W-1:0] moved_elapsed = s4_move_elapsed_reg + {{(AGE_W - 1) {1'b0}}, tick};
+  wire [AGE_W-1:0] write_elapsed = move ? moved_elapsed : stamped ? stamp_elapsed : kept_elapsed;
 
   // An entry found in the stash is updated there. A new entry that takes a
   // live slot pushes the old one into the stash with its window intact, and
@@ -632,12 +682,15 @@ module crs_history #(
     for (w = 0; w < WAYS; w = w + 1) begin
       sweep_cancel[w] = way_write && (s4_way_reg == w[WAY_W-1:0]) && (s4_row_reg == sweep_row_reg);
       sweep_stale[w] = ram_rdata[w*ENTRY_W+F_VALID] &&
-          (ram_elapsed[w*STAMP_W+:STAMP_W] >= cfg_hist_forget) &&
+          ram_stale[w] &&
           !(s5_write_reg && (s5_way_reg == w[WAY_W-1:0]) && (s5_row_reg == sweep_row_reg)) &&
           !(s6_write_reg && (s6_way_reg == w[WAY_W-1:0]) && (s6_row_reg == sweep_row_reg)) &&
           !(s7_write_reg && (s7_way_reg == w[WAY_W-1:0]) && (s7_row_reg == sweep_row_reg));
     end
   end
+
+  wire sweep_step = (sweep_state_reg == SWEEP_CHECK) ? !(|(sweep_stale & ~sweep_cancel)) :
+      (sweep_state_reg == SWEEP_WRITE) && (sweep_slot || !(|(sweep_kill_reg & ~sweep_cancel)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -650,22 +703,24 @@ module crs_history #(
           if (sweep_read) sweep_state_reg <= SWEEP_CHECK;
         end
         SWEEP_CHECK: begin
-          sweep_kill_reg <= sweep_stale & ~sweep_cancel;
-          if (|(sweep_stale & ~sweep_cancel)) begin
-            sweep_state_reg <= SWEEP_WRITE;
-          end else begin
-            sweep_state_reg <= SWEEP_READ;
-            sweep_row_reg   <= sweep_row_next;
-          end
+          sweep_kill_reg  <= sweep_stale & ~sweep_cancel;
+          sweep_state_reg <= sweep_step ? SWEEP_READ : SWEEP_WRITE;
         end
         default: begin
           sweep_kill_reg <= sweep_kill_reg & ~sweep_cancel;
-          if (sweep_slot || !(|(sweep_kill_reg & ~sweep_cancel))) begin
-            sweep_state_reg <= SWEEP_READ;
-            sweep_row_reg   <= sweep_row_next;
-          end
+          if (sweep_step) sweep_state_reg <= SWEEP_READ;
         end
       endcase
+      if (sweep_step) sweep_row_reg <= sweep_row_next;
+    end
+  end
+
+  // cycles the sweep has waited for its current row
+  always @(posedge clk) begin
+    if (!rst_n || init_busy_reg || sweep_step) begin
+      sweep_wait_reg <= {WAIT_W{1'b0}};
+    end else if (!sweep_due) begin
+      sweep_wait_reg <= sweep_wait_reg + 1'b1;
     end
   end
 
@@ -743,6 +798,12 @@ module crs_history #(
     s7_entry_reg <= s6_entry_reg;
   end
 
+  always @(posedge clk) begin
+    s5_elapsed_reg <= write_elapsed;
+    s6_elapsed_reg <= s5_elapsed_reg + {{(AGE_W - 1) {1'b0}}, tick};
+    s7_elapsed_reg <= s6_elapsed_reg + {{(AGE_W - 1) {1'b0}}, tick};
+  end
+
   // SLOT READ
   // Stage 3 sees the RAM merged with every write in flight, and the stash as
   // it stands, so the read shows the slot between two ops, never inside one.
@@ -768,7 +829,7 @@ module crs_history #(
       read_live <= read_found;
       read_mac  <= read_found ? read_entry[F_MAC+:MAC_W] : {MAC_W{1'b0}};
       read_base <= read_found ? read_entry[F_BASE+:SEQ_W] : {SEQ_W{1'b0}};
-      read_age  <= read_found ? now_reg - read_entry[F_AGE+:STAMP_W] : {STAMP_W{1'b0}};
+      read_age  <= read_found ? now_reg[STAMP_W-1:0] - read_entry[F_AGE+:STAMP_W] : {STAMP_W{1'b0}};
       read_maps <= read_found ? read_entry[F_MAP+:DIR_W*MAP_W] : {DIR_W * MAP_W{1'b0}};
     end
   end

@@ -4,20 +4,22 @@ module crs_history_stash #(
     parameter ENTRY_W = 273,
     parameter F_MAC   = 1,
     parameter F_AGE   = 257,
+    parameter AGE_W   = 17,
     parameter INDEX_W = (STASH > 1) ? $clog2(STASH) : 1
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        tick,
-    input wire [15:0] now,
-    input wire [15:0] forget,
+    input wire             clk,
+    input wire             rst_n,
+    input wire             tick,
+    input wire [AGE_W-1:0] now,
+    input wire [AGE_W-1:0] forget,
 
     input  wire [       47:0] find_mac,
     output reg                find_hit,
     output reg  [INDEX_W-1:0] find_index,
     output wire [ENTRY_W-1:0] find_entry,
-    output reg  [INDEX_W-1:0] put_index,   // free entry, else the oldest
-    output reg                put_live,    // put_index holds a live entry
+    output wire [  AGE_W-1:0] find_elapsed,
+    output reg  [INDEX_W-1:0] put_index,     // free entry, else the oldest
+    output reg                put_live,      // put_index holds a live entry
 
     output reg         move_valid,  // an entry waits for relocation
     output reg  [47:0] move_mac,
@@ -43,7 +45,7 @@ module crs_history_stash #(
   reg [STASH-1:0] tried_reg;  // relocated without success since the last tick
   reg [ENTRY_W-1:0] entry_reg[0:STASH-1];
 
-  reg [STAMP_W-1:0] elapsed[0:STASH-1];
+  reg [AGE_W-1:0] elapsed[0:STASH-1];
   reg [STASH-1:0] stale;
   reg [STASH-1:0] live;
   reg [STASH*STASH-1:0] older;  // bit i*STASH+j: entry i is older than j, ties to the lower
@@ -55,7 +57,7 @@ module crs_history_stash #(
     find_hit   = 1'b0;
     find_index = {INDEX_W{1'b0}};
     for (i = STASH - 1; i >= 0; i = i - 1) begin
-      elapsed[i] = now - entry_reg[i][F_AGE+:STAMP_W];
+      elapsed[i] = now - entry_reg[i][F_AGE+:AGE_W];
       stale[i] = elapsed[i] >= forget;
       live[i] = valid_reg[i] && !stale[i];
       if (live[i] && (entry_reg[i][F_MAC+:48] == find_mac)) begin
@@ -65,9 +67,10 @@ module crs_history_stash #(
     end
   end
 
-  assign find_entry = entry_reg[find_index];
-  assign peek_valid = valid_reg[peek_index];
-  assign peek_entry = entry_reg[peek_index];
+  assign find_entry   = entry_reg[find_index];
+  assign find_elapsed = elapsed[find_index];
+  assign peek_valid   = valid_reg[peek_index];
+  assign peek_entry   = entry_reg[peek_index];
 
   // AGE ORDER
   // All pairs are compared side by side, so the oldest entry is one compare

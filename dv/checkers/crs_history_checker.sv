@@ -15,6 +15,7 @@ module crs_history_checker #(
     input logic                                       init_done,
     input logic                                       req_valid,
     input logic [                    `CRS_HOPK_W-1:0] req_kind,
+    input logic                                       req_read,
     input logic [                    `CRS_PORT_W-1:0] req_port,
     input logic [                               47:0] req_mac,
     input logic [                               15:0] req_seq,
@@ -35,7 +36,7 @@ module crs_history_checker #(
     input logic                                       stash_hit,
     input logic [                          STASH-1:0] stash_live,
     input logic [                        ENTRY_W-1:0] stash_entry    [0:STASH-1],
-    input logic [                               15:0] stash_now,
+    input logic [                     `CRS_STAMP_W:0] stash_now,
     input logic [                          STASH-1:0] stash_pick,
     input logic                                       stash_put_live,
     input logic [(STASH > 1 ? $clog2(STASH) : 1)-1:0] stash_put_index,
@@ -47,7 +48,8 @@ module crs_history_checker #(
     input logic [                          ROW_W-1:0] write_row,
     input logic [                        ENTRY_W-1:0] write_entry,
     input logic [                           WAYS-1:0] sweep_write,
-    input logic [                          ROW_W-1:0] sweep_row
+    input logic [                          ROW_W-1:0] sweep_row,
+    input logic                                       sweep_step
 );
 
   localparam int HIST_AT = `CRS_LK_HIST_AT;
@@ -55,6 +57,7 @@ module crs_history_checker #(
   localparam int F_MAC = 1;
   localparam int AGE_W = 16;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam int STAMP_W = `CRS_STAMP_W + 1;  // entry stamp, one bit over the tick stamp
 
   // REQUEST HISTORY
   logic test_at[1:HIST_AT];
@@ -174,6 +177,14 @@ module crs_history_checker #(
     return (tick && age != AGE_MAX) ? age + 1'b1 : age;
   endfunction
 
+  // An op takes its time in stage 3, so a header's entry ages from the tick
+  // of its stage 3 cycle on.
+  logic tick_before;
+
+  always_ff @(posedge clk) begin
+    tick_before <= tick;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || watch_far || ev_stash_ovf) begin
       watch_valid <= watch_valid && rst_n && !watch_far;
@@ -200,7 +211,9 @@ module crs_history_checker #(
       watch_taken_age[0] <= aged(watch_taken_age[0]);
       watch_taken_age[1] <= aged(watch_taken_age[1]);
       committed_age <= aged(committed_age);
-      if (test_at[DIRS_AT] && watch_at[DIRS_AT]) watch_taken_age[stage4_port] <= tick ? 1 : 0;
+      if (test_at[DIRS_AT] && watch_at[DIRS_AT]) begin
+        watch_taken_age[stage4_port] <= AGE_W'(tick_before) + AGE_W'(tick);
+      end
       if (rsp_valid) begin
         watch_taken[answer_port] <= (watch_at[HIST_AT] && !rsp_behind) ?
             dirs_answered & ~rsp_dup : '0;
@@ -294,11 +307,11 @@ module crs_history_checker #(
   // STASH CHOICES
   // A victim goes to a free entry while there is one, and otherwise over an
   // entry that no other has outwaited.
-  localparam int F_AGE = ENTRY_W - AGE_W;
-  logic [AGE_W-1:0] waited[0:STASH-1];
+  localparam int F_AGE = ENTRY_W - STAMP_W;
+  logic [STAMP_W-1:0] waited[0:STASH-1];
 
   always_comb begin
-    for (int i = 0; i < STASH; i++) waited[i] = stash_now - stash_entry[i][F_AGE+:AGE_W];
+    for (int i = 0; i < STASH; i++) waited[i] = stash_now - stash_entry[i][F_AGE+:STAMP_W];
   end
 
   a_put_free :
@@ -320,7 +333,32 @@ module crs_history_checker #(
   a_move_silent :
   assert property (@(posedge clk) disable iff (!rst_n) move |=> !ev_stash_ovf && !ev_twin_loss);
 
+  // SWEEP PROGRESS
+  // Relocation gives way to a sweep that has waited SWEEP_WAIT cycles, so
+  // from then on the row is done within SWEEP_QUIET cycles of the last frame
+  // op or table read.
+  localparam int SWEEP_WAIT = 16;
+  localparam int SWEEP_QUIET = 12;
+  logic [11:0] sweep_waited;
+  logic [7:0] frame_quiet;
+
+  wire frame_op = req_valid && (req_kind != `CRS_HOPK_NONE || req_read);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init_busy || sweep_step) sweep_waited <= '0;
+    else if (sweep_waited != '1) sweep_waited <= sweep_waited + 1'b1;
+    if (!rst_n || frame_op) frame_quiet <= '0;
+    else if (frame_quiet != '1) frame_quiet <= frame_quiet + 1'b1;
+  end
+
+  a_sweep_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sweep_waited >= 12'(SWEEP_WAIT + SWEEP_QUIET) && frame_quiet >= 8'(SWEEP_QUIET)));
+
   // COVERAGE
+  c_sweep_due :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_waited == 12'(SWEEP_WAIT + 4));
+
   c_watch_committed :
   cover property (@(posedge clk) disable iff (!rst_n) answer_watch && committed_live);
 
@@ -362,6 +400,7 @@ bind crs_history crs_history_checker #(
     .init_done      (init_done),
     .req_valid      (req_valid),
     .req_kind       (req_kind),
+    .req_read       (req_read),
     .req_port       (req_port),
     .req_mac        (req_mac),
     .req_seq        (req_seq),
@@ -393,5 +432,6 @@ bind crs_history crs_history_checker #(
     .write_row      (s4_row_reg),
     .write_entry    (entry_next),
     .sweep_write    (sweep_write),
-    .sweep_row      (sweep_row_reg)
+    .sweep_row      (sweep_row_reg),
+    .sweep_step     (sweep_step)
 );

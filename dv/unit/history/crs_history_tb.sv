@@ -303,13 +303,16 @@ module crs_history_tb;
     return seq - model_table[mac].base;
   endfunction
 
-  // Stamps are taken at issue, so directed tests keep their ops away from a tick.
+  // An op's time is the tick count it sees in stage 3, and every stamp and age it takes is
+  // against that count.
+  longint op_at;
+
   function automatic void touch(logic [47:0] mac);
-    model_table[mac].stamp = 64'(ticks);
+    model_table[mac].stamp = 64'(op_at);
   endfunction
 
   function automatic void forget_stale(logic [47:0] mac);
-    if (model_table.exists(mac) && 64'(ticks) - model_table[mac].stamp >= 64'(cfg_hist_forget))
+    if (model_table.exists(mac) && 64'(op_at) - model_table[mac].stamp >= 64'(cfg_hist_forget))
       model_table.delete(mac);
   endfunction
 
@@ -447,6 +450,7 @@ module crs_history_tb;
     logic [2:0]  dirs;
     logic [2:0]  refused;  // COMMIT and CLEAR: directions refused at admission
     int          gap;
+    longint      at;       // tick count in stage 3
   } op_t;
 
   typedef struct {
@@ -472,6 +476,7 @@ module crs_history_tb;
   // sees the same ops at the same cycles as the test without.
   int unsigned private_state;
   int reloc_rate;  // percent of free slots that carry a NONE request
+  bit reloc_flood;  // NONE requests go on while the op queue is empty
   bit refuse_noise;  // drive random refused sets on CLEAR
   int refuse_rate;  // percent of commits in random tests with a refused set
   longint last_request;  // any request, NONE included
@@ -486,6 +491,9 @@ module crs_history_tb;
   endfunction
 
   op_t op_queue[$];
+  op_t last_op;  // the op issued last
+  int flight_forgets;  // tests that found the entry an op wrote 2 to 4 cycles earlier forgotten
+  int flight_kept;  // and those that found it live
   expect_t expects[longint];
   logic [2:0] dirs_at[longint];
   longint last_issue;
@@ -528,6 +536,7 @@ module crs_history_tb;
     expected.saved_exists = model_table.exists(op.mac);
     if (expected.saved_exists) expected.saved_entry = model_table[op.mac];
     expected.saved_records = records;
+    op_at = op.at;
 
     if (op.kind == `CRS_HOPK_TEST) begin
       expected.test   = 1;
@@ -556,6 +565,13 @@ module crs_history_tb;
     // An output can refuse only a direction the frame took, and a CLEAR must ignore its set.
     if (op.kind == `CRS_HOPK_COMMIT) op.refused = op.refused & records[op.port].taken;
     if (op.kind == `CRS_HOPK_CLEAR && refuse_noise) op.refused = 3'(private_random());
+    op.at = op_time();
+    if (op.kind == `CRS_HOPK_TEST && last_op.kind == `CRS_HOPK_COMMIT && last_op.mac == op.mac &&
+        cycle - last_issue <= 4) begin
+      if (op.at - last_op.at >= longint'(cfg_hist_forget)) flight_forgets++;
+      else flight_kept++;
+    end
+    last_op = op;
     expected = apply(op);
     expected.check_at = cycle + longint'(HIST_AT);
     expects[expected.check_at] = expected;
@@ -584,7 +600,7 @@ module crs_history_tb;
     if (reloc_rate == 0 || cycle - last_request < 2) return 0;
     if (op_queue.size() != 0) begin
       if (cycle + 1 - last_issue >= longint'(op_queue[0].gap)) return 0;
-    end else if (cycle - last_issue > longint'(HIST_AT) + 5) begin
+    end else if (!reloc_flood && cycle - last_issue > longint'(HIST_AT) + 5) begin
       return 0;
     end
     return private_random() % 100 < reloc_rate;
@@ -696,6 +712,7 @@ module crs_history_tb;
 
   always @(negedge clk) begin
     expect_t expected;
+    step_tick();
     if (rst_n && driving) begin
 
       // events
@@ -769,7 +786,9 @@ module crs_history_tb;
       end
 
       // next op, or noise on the idle request fields
-      if (op_queue.size() != 0 && cycle - last_issue >= longint'(op_queue[0].gap)) begin
+      // Under a flood of NONE requests an op waits for the slot after the last of them.
+      if (op_queue.size() != 0 && cycle - last_issue >= longint'(op_queue[0].gap) &&
+          !(reloc_flood && cycle - last_request < 2)) begin
         if (cycle - last_request < 2) fail("testbench put a request in the slot after a NONE");
         issue(op_queue.pop_front());
       end else begin
@@ -860,9 +879,12 @@ module crs_history_tb;
   end
 
   // TICK
+  // The driver steps the tick before it issues, so an op issued at a negedge sees the tick
+  // driven there and the ticks of the next two negedges.
   int tick_period;
   int tick_count;
-  always @(negedge clk) begin
+
+  task automatic step_tick();
     tick = 1'b0;
     if (!rst_n) begin
       tick_count = 0;
@@ -871,7 +893,21 @@ module crs_history_tb;
       tick = 1'b1;
       ticks++;
     end
-  end
+  endtask
+
+  function automatic longint op_time();
+    longint at;
+    int count;
+    at = ticks;
+    count = tick_count;
+    for (int k = 0; k < 2; k++) begin
+      if (++count >= tick_period) begin
+        count = 0;
+        at++;
+      end
+    end
+    return at;
+  endfunction
 
   // TEST STEPS
   typedef struct {
@@ -944,6 +980,7 @@ module crs_history_tb;
     saved   = records;
     existed = model_table.exists(mac);
     if (existed) saved_entry = model_table[mac];
+    op_at = op_time();
     model_test(port, mac, seq, dirs, dup, behind);
     records = saved;
     if (existed) model_table[mac] = saved_entry;
@@ -1344,6 +1381,84 @@ module crs_history_tb;
     expect_dup(1, gone_mac, 16'd100, DIR_HOST, 3'b000, 0);
   endtask
 
+  // FORGET TIME OF ONE
+  // A twin header 2, 3 or 4 cycles behind the commit that created its entry finds the entry in
+  // the bypass. The tick is walked across every cycle around the pair, so some headers see a
+  // tick after the commit's time and must find the entry forgotten.
+  task automatic test_forget_flight();
+    logic [47:0] mac;
+    logic [15:0] seq;
+    int          period;
+    period = 9;
+    tick_period = period;
+    cfg_hist_forget = 16'd1;
+    for (int round = 0; round < 4; round++) begin
+      for (int gap = 2; gap <= 4; gap++) begin
+        for (int phase = 0; phase < period; phase++) begin
+          mac = random_mac();
+          seq = 16'($urandom);
+          drain();
+          while (tick_count != phase) @(negedge clk);
+          test_op(0, mac, seq, ALL_DIRS);
+          end_op(0, mac, seq, 1);
+          test_op(1, mac, seq, ALL_DIRS, gap);
+          end_op(1, mac, seq, 1);
+          test_op(0, mac, seq, random_dirs(), gap);
+          end_op(0, mac, seq, 0);
+        end
+      end
+    end
+    drain();
+    $display("forget_flight: %0d headers found the bypassed entry forgotten, %0d found it live",
+             flight_forgets, flight_kept);
+    if (flight_forgets == 0 || flight_kept == 0)
+      fail("the tick never fell on both sides of a bypassed write");
+  endtask
+
+  // SWEEP AGAINST RELOCATION
+  // Five sources that share all their candidate rows keep one of them in the stash, and with a
+  // tick in every cycle each idle slot carries a relocation. A source left alone in other rows
+  // must read as forgotten past one and two wraps of the 16-bit tick stamp.
+  task automatic test_sweep_starve();
+    bit     [47:0] crowd [$];
+    logic   [47:0] lone;
+    logic   [15:0] seq;
+    longint        start;
+    bit            apart;
+    tick_period = 1;
+    cfg_hist_forget = 16'd40000;
+    reloc_rate = 100;
+    reloc_flood = 1;
+    crs_table_hash_pkg::colliding_macs(random_mac(), SMALL_ROW_W, `CRS_WAYS + 1, crowd);
+    do begin
+      lone  = random_mac();
+      apart = 1;
+      for (int w = 0; w < `CRS_WAYS; w++) begin
+        if (crs_table_hash_pkg::table_row(
+                lone, w, SMALL_ROW_W
+            ) == crs_table_hash_pkg::table_row(
+                crowd[0], w, SMALL_ROW_W
+            ))
+          apart = 0;
+      end
+    end while (!apart);
+
+    start = ticks;
+    frame(0, lone, 16'd10, ALL_DIRS);
+    seq = 16'd100;
+    for (int wrap = 1; wrap <= 2; wrap++) begin
+      while (ticks < start + 65536 * wrap + 300) begin
+        foreach (crowd[i]) frame(i % 2, crowd[i], seq, ALL_DIRS);
+        seq = seq + 16'd1;
+        drain();
+        repeat (5000) @(negedge clk);
+      end
+      expect_dup(1, lone, 16'd10, ALL_DIRS, 3'b000, 0);
+      expect_dup(0, crowd[wrap], seq - 16'd1, ALL_DIRS, ALL_DIRS, 0);
+    end
+    if (reloc_slots < 65536) fail($sformatf("only %0d relocation slots", reloc_slots));
+  endtask
+
   // Refused directions come with the COMMIT, four cycles after it issues.
   task automatic test_refused();
     logic [47:0] mac;
@@ -1580,6 +1695,7 @@ module crs_history_tb;
     refuse_noise = 0;
     refuse_rate = 0;
     reloc_slots = 0;
+    reloc_flood = 0;
 
     rst_n = 1'b0;
     cycle = 0;
@@ -1599,31 +1715,34 @@ module crs_history_tb;
     last_issue = 0;
     repeat (3) @(negedge clk);
     if (base_name inside {"two_keys", "full_set", "random_small", "evict_twin", "evict_refused",
-                          "evict_crowd", "set_race", "set_race_aged", "set_race_touch"})
+                          "evict_crowd", "set_race", "set_race_aged", "set_race_touch",
+                          "sweep_starve"})
       use_small = 1;
     rst_cycle();
 
     case (base_name)
-      "twin_same":    test_twin_same();
-      "twin_pending": test_twin_pending();
-      "wrap_slide":   test_wrap_slide();
-      "slide":        test_slide();
-      "behind":       test_behind();
-      "dirs_only":    test_dirs_only();
-      "two_keys":     test_two_keys();
-      "full_set":     test_full_set();
-      "forget":       test_forget();
-      "refused_age":  test_refused_age();
-      "set_race":     test_set_race();
-      "set_race_full": test_set_race();
-      "set_race_aged": test_set_race_aged();
+      "twin_same":      test_twin_same();
+      "twin_pending":   test_twin_pending();
+      "wrap_slide":     test_wrap_slide();
+      "slide":          test_slide();
+      "behind":         test_behind();
+      "dirs_only":      test_dirs_only();
+      "two_keys":       test_two_keys();
+      "full_set":       test_full_set();
+      "forget":         test_forget();
+      "refused_age":    test_refused_age();
+      "forget_flight":  test_forget_flight();
+      "sweep_starve":   test_sweep_starve();
+      "set_race":       test_set_race();
+      "set_race_full":  test_set_race();
+      "set_race_aged":  test_set_race_aged();
       "set_race_touch": test_set_race_touch();
-      "random":       test_random(48, 20000, 0, 0);
-      "random_many":  test_random(600, 20000, 0, 1);
-      "random_small": test_random(40, 10000, 1, 1);
-      "evict_twin":   test_random(200, 20000, 1, 1);
-      "evict_crowd":  test_random(300, 20000, 1, 1);
-      "refused":      test_refused();
+      "random":         test_random(48, 20000, 0, 0);
+      "random_many":    test_random(600, 20000, 0, 1);
+      "random_small":   test_random(40, 10000, 1, 1);
+      "evict_twin":     test_random(200, 20000, 1, 1);
+      "evict_crowd":    test_random(300, 20000, 1, 1);
+      "refused":        test_refused();
       "random_refused": begin
         refuse_noise = 1;
         refuse_rate  = 15;
@@ -1634,7 +1753,7 @@ module crs_history_tb;
         refuse_rate  = 15;
         test_random(200, 20000, 1, 1);
       end
-      default:        fail("unknown test");
+      default:          fail("unknown test");
     endcase
     drain();
 
