@@ -315,8 +315,14 @@ header and end-of-frame ops and table reads can then delay the row, and it is do
 cycles of the last of them (``a_sweep_bound`` in the history checker). Both ring ports at line
 rate raise at most four history ops in 224 cycles, so without table reads a row takes at most 240
 cycles and a pass of 256 rows at most 61,440 cycles. A table read needs a register write and a
-busy poll of its own, which leaves the same gaps in practice, but that is not checked. Lookups still apply the forget time themselves, so an entry the
-sweep has not reached yet never acts as live.
+busy poll of its own, which leaves the same gaps in practice, but that is not checked. Lookups still
+apply the forget time themselves, so an entry the sweep has not reached yet never acts as live.
+
+The stash rows load through an enable multiplexer on each flop. With a ``crs_clock_gate`` per row
+instead, ``make synth TOP=crs_history_stash`` gives 7,504 cells (1,276 um2) against 12,313 cells
+(1,719 um2). The proof then needs sby's ``multiclock on``, which takes two solver steps per clock,
+and its bounded check did not reach 13 cycles within the 420-second time-out, so the rows stay
+ungated.
 
 The ways, rows, stash entries and window width are parameters (``WAYS``, ``ROWS``, ``STASH``,
 ``MAP_LOG``). The product uses 4 ways of 256 rows, 8 stash entries and a window of 64, and the

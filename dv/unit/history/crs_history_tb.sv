@@ -1416,8 +1416,8 @@ module crs_history_tb;
   endtask
 
   // SWEEP AGAINST RELOCATION
-  // Five sources that share all their candidate rows keep one of them in the stash, and with a
-  // tick in every cycle each idle slot carries a relocation. A source left alone in other rows
+  // Six sources that share all their candidate rows keep two of them in the stash, and with a
+  // tick in every cycle each idle slot carries a relocation, because one entry is always untried. A source left alone in other rows
   // must read as forgotten past one and two wraps of the 16-bit tick stamp.
   task automatic test_sweep_starve();
     bit     [47:0] crowd [$];
@@ -1429,7 +1429,7 @@ module crs_history_tb;
     cfg_hist_forget = 16'd40000;
     reloc_rate = 100;
     reloc_flood = 1;
-    crs_table_hash_pkg::colliding_macs(random_mac(), SMALL_ROW_W, `CRS_WAYS + 1, crowd);
+    crs_table_hash_pkg::colliding_macs(random_mac(), SMALL_ROW_W, `CRS_WAYS + 2, crowd);
     do begin
       lone  = random_mac();
       apart = 1;
