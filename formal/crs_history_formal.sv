@@ -195,7 +195,7 @@ module crs_history_formal (
       assume (!u_history.s5_write_reg && !u_history.s6_write_reg && !u_history.s7_write_reg);
       assume (!u_history.s6_defer_reg);
       assume (u_history.sweep_state_reg == 2'd0);
-      assume (u_history.sweep_wait_reg == '0);
+      assume (u_history.sweep_wait_reg <= 5'd16);
       assume (u_history.rec_valid_reg == 2'b00);
       assume (!u_history.rsp_valid_reg && !u_history.ev_stash_ovf_reg);
       assume (!u_history.ev_twin_loss_reg && !u_history.ev_behind_reg);
