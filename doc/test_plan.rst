@@ -181,7 +181,8 @@ We do not start from reset, because the first stash overflow from an empty table
 far past the depth a bounded run finishes in the time of the target. The table starts from any
 contents that the design can hold: every valid entry sits in one of its own candidate slots, no
 source is held twice, no age is above 32,767 ticks, and the pipeline and the pending records are
-idle. Bitmaps, ages and the forget time are free, and window bases start within 8 of the watched
+idle. The sweep may have waited any number of cycles up to the 16 at which relocation gives way.
+Bitmaps, ages and the forget time are free, and window bases start within 8 of the watched
 sequence. The tick count starts at zero, because only ages matter. A full set, a full
 stash and entries about to age out are therefore all there in the first cycle.
 
