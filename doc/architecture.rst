@@ -320,9 +320,9 @@ apply the forget time themselves, so an entry the sweep has not reached yet neve
 
 The stash rows load through an enable multiplexer on each flop. With a ``crs_clock_gate`` per row
 instead, ``make synth TOP=crs_history_stash`` gives 7,504 cells (1,276 um2) against 12,313 cells
-(1,719 um2). The proof then needs sby's ``multiclock on``, which takes two solver steps per clock,
-and its bounded check did not reach 13 cycles within the 420-second time-out, so the rows stay
-ungated.
+(1,719 um2), and ``make synth TOP=crs_history`` 43,646 cells against 48,510. The proof then needs
+sby's ``multiclock on``, which takes two solver steps per clock, and its bounded check did not reach
+13 cycles within the 420-second time-out, so the rows stay ungated.
 
 The ways, rows, stash entries and window width are parameters (``WAYS``, ``ROWS``, ``STASH``,
 ``MAP_LOG``). The product uses 4 ways of 256 rows, 8 stash entries and a window of 64, and the
