@@ -551,8 +551,9 @@ Egress queues
 -------------
 
 Each output has 16 KiB of buffer in 256 pages of 64 bytes, split into an express queue and a normal
-queue. Express goes before normal, without preemption. Frames from one input in one class leave an
-output in their arrival order. The order of frames from different inputs is free.
+queue. Express goes before normal, without preemption (see `Strict priority`_). Frames from one
+input in one class leave an output in their arrival order. The order of frames from different
+inputs is free.
 
 * A frame joins its class queue at its first word and cuts through, unless it must be complete
   before it leaves. Those are host frames (at every output) and interlink frames that gain a tag
@@ -571,6 +572,25 @@ output in their arrival order. The order of frames from different inputs is free
   pages reserved for it, so it keeps at least the maximum frame size. A frame that fits in those
   pages leaves whole and good, even past the maximum frame size. A cut-through frame then
   leaves truncated with ``tuser`` set, and a held frame is dropped.
+
+Strict priority
+~~~~~~~~~~~~~~~
+
+An output chooses its next frame no earlier than the cycle in which the last beat of its previous
+frame, or of its reset beat, is accepted (``tvalid``, ``tready`` and ``tlast`` high). If an
+express frame for that output is queued in that cycle, the next frame is an express frame.
+Otherwise the next frame may be of either class. A frame sent again after a prediction mismatch
+(see `Egress editing`_) follows its cut copy with no choice in between.
+
+A frame counts as queued at an output no later than:
+
+* 48 cycles after its byte 23 is accepted at its input, when it cuts through;
+* 96 cycles after its last byte is accepted at its input, when it is held until complete.
+
+A frame refused at admission is never queued. The bounds are upper bounds only, and a frame may be
+queued earlier. A normal frame that starts at an output is therefore in error when an express frame
+for that output was queued by the cycle in which the previous frame's last beat was accepted and
+has not started yet.
 
 Egress editing
 --------------
