@@ -587,10 +587,12 @@ A frame counts as queued at an output no later than:
 * 48 cycles after its byte 23 is accepted at its input, when it cuts through;
 * 96 cycles after its last byte is accepted at its input, when it is held until complete.
 
-A frame refused at admission is never queued. The bounds are upper bounds only, and a frame may be
-queued earlier. A normal frame that starts at an output is therefore in error when an express frame
-for that output was queued by the cycle in which the previous frame's last beat was accepted and
-has not started yet.
+Every frame, held or not, is admitted or refused within the first bound. A frame refused at
+admission is never queued. The bounds are upper bounds only, and a frame may be queued earlier.
+
+A normal frame that starts at an output is therefore in error when an express frame for that
+output was queued by the cycle in which the previous frame's last beat was accepted and has not
+started yet.
 
 Egress editing
 --------------
