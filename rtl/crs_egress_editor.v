@@ -83,6 +83,8 @@ module crs_egress_editor #(
   reg  [            1:0] buffer_count_next;
   wire                   buffer_write;
   reg                    pop;
+  reg                    tail_hold_reg;  // last word taken, last beat not yet accepted
+  wire                   frame_out;
 
   // BUFFER HEAD
   wire [    ENTRY_W-1:0] head = buffer_reg[read_ptr_reg];
@@ -223,9 +225,25 @@ module crs_egress_editor #(
     end
   end
 
+  // FRAME HAND-OFF
+  // No word is taken from the last word of a frame until its last beat is accepted, because the
+  // queue chooses its next frame only when it sees s_ready again. The reset beat counts as a
+  // frame.
+  assign frame_out = (state_reg == ST_IDLE) && (buffer_count_reg == 2'd0) && out_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_hold_reg <= 1'b1;
+    end else if (in_fire && in_last) begin
+      tail_hold_reg <= 1'b1;
+    end else if (frame_out) begin
+      tail_hold_reg <= 1'b0;
+    end
+  end
+
   // Both handshakes are gated by rst_n so that nothing is taken or offered in the first cycle of a
   // reset, before the registers have cleared.
-  assign s_ready = rst_n && (buffer_count_reg != 2'd2);
+  assign s_ready = rst_n && (buffer_count_reg != 2'd2) && !tail_hold_reg;
 
   // FRAME CONTEXT
   // The first byte leaves in the cycle the first word reaches the head, so the descriptor

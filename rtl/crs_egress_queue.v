@@ -248,6 +248,7 @@ module crs_egress_queue #(
       .rdata              (rdata),
       .out_valid          (fifo_valid),
       .out_data           (fifo_data),
+      .out_ready          (m_ready),
       .out_pop            (m_valid && m_ready),
       .drop_held_err      (drop_held_err)
   );

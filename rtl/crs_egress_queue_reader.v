@@ -49,6 +49,7 @@ module crs_egress_queue_reader #(
     // EDITOR SIDE
     output wire                 out_valid,
     output reg  [`CRS_QW_W-1:0] out_data,
+    input  wire                 out_ready,
     input  wire                 out_pop,
 
     output reg drop_held_err
@@ -167,7 +168,11 @@ module crs_egress_queue_reader #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [COUNT_W-1:0] start_pages = {{(COUNT_W + 6 - LEN_W - 1) {1'b0}}, start_pages_sum[LEN_W:6]};
 
-  wire head_go = (state_reg == R_IDLE) && head_ready && !head_wait;
+  // The next frame is chosen only once the frame ahead has left. The editor holds out_ready low
+  // from its last word until its last beat is accepted, and a full credit count means nothing
+  // of it is still in the FIFO or the read pipeline.
+  wire out_idle = out_ready && (credit_reg == CREDITS);
+  wire head_go = (state_reg == R_IDLE) && out_idle && head_ready && !head_wait;
   wire start_from_ctx = head_go && head_in_ctx;
   wire desc_request = head_go && !head_in_ctx && !head_in_pend;
   wire desc_return = stage2_reg && stage2_desc_reg;

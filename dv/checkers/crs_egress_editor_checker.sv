@@ -72,6 +72,10 @@ module crs_egress_editor_checker #(
   a_full_words_inside :
   assert property (s_valid && !s_data[`CRS_XW_LAST] |-> s_data[`CRS_XW_COUNT] == 2'd3);
 
+  a_first_word_after_frame_out :
+  assert property (s_valid && s_ready && s_data[`CRS_XW_FIRST] |->
+                   reset_beat_seen_q && !m_tvalid && buffer_count_reg == 2'd0);
+
   a_insert_has_length :
   assert property (s_valid && s_data[`CRS_XW_FIRST] && first_op == OP_INSERT |->
                    s_data[`CRS_XW_PLEN] != '0);

@@ -60,6 +60,8 @@ module crs_egress_queue_checker #(
     input logic [        `CRS_BUF_ADDR_W-1:0] sram_addr_reg,
     input logic                               fifo_valid,
     input logic                               fifo_ready,
+    input logic                               m_valid,
+    input logic                               m_ready,
     input logic                               adm_valid,
     input logic                               adm_refused,
     input logic [            `CRS_PORT_W-1:0] adm_src,
@@ -324,6 +326,15 @@ module crs_egress_queue_checker #(
   assert property (dequeue && !dequeue_express |->
       queue_normal_head == order_q[0][order_out_q[0][`CRS_PAGE_W-1:0]] && !queue_normal_wait);
 
+  // STRICT PRIORITY
+  // A frame is chosen only with the editor FIFO empty and the editor taking words again, which
+  // it does once the frame ahead has left.
+  a_choice_after_frame_out :
+  assert property (dequeue |-> !m_valid && m_ready);
+
+  a_express_first :
+  assert property (dequeue && !dequeue_express |-> !queue_express_ready);
+
   a_frame_link_made_before_read :
   assert property (frame_ram_ce && !frame_ram_we |-> frame_link_made_q[frame_ram_addr]);
 
@@ -414,6 +425,8 @@ bind crs_egress_queue crs_egress_queue_checker #(
     .sram_addr_reg      (sram_addr_reg),
     .fifo_valid         (fifo_valid),
     .fifo_ready         (fifo_ready),
+    .m_valid            (m_valid),
+    .m_ready            (m_ready),
     .adm_valid          (adm_valid),
     .adm_refused        (adm_refused),
     .adm_src            (adm_src),

@@ -1,0 +1,1 @@
+dv/unit/egress/crs_egress_tb.sv

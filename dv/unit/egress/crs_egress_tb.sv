@@ -1,0 +1,420 @@
+// Unit testbench of one egress queue and its editor at the host output.
+`include "crs_defs.vh"
+
+module crs_egress_tb;
+
+  // The driver updates its own state with blocking assignments on purpose.
+  /* verilator lint_off BLKSEQ */
+
+  localparam int PORT = 3;  // host output, so frames from A, B and the interlink pass unedited
+  localparam int SOURCES = 3;
+  localparam int MAX_FRAME = 1536;
+  localparam int WATCHDOG_CYCLES = 4000000;
+  localparam int BACKLOG_BYTES = 1600;  // keeps every admission within the quotas
+
+  localparam int READY_ALWAYS = 0;
+  localparam int READY_LINE = 1;
+  localparam int READY_RANDOM = 2;
+
+  // DUT SIGNALS
+  logic                    clk;
+  logic                    rst_n;
+  logic [`CRS_PHASE_W-1:0] phase = '0;
+  logic                    in_valid;
+  logic [   `CRS_XW_W-1:0] in_data;
+  logic [ `CRS_PORT_W-1:0] in_src;
+  wire                     q_valid;
+  wire                     q_ready;
+  wire  [   `CRS_QW_W-1:0] q_data;
+  wire                     adm_valid;
+  wire                     adm_refused;
+  wire  [ `CRS_PORT_W-1:0] adm_src;
+  wire  [             2:0] queue_ev;
+  wire  [             7:0] m_tdata;
+  wire                     m_tvalid;
+  logic                    m_tready;
+  wire                     m_tlast;
+  wire                     m_tuser;
+  wire  [             2:0] editor_ev;
+
+  crs_egress_queue #(
+      .PORT(PORT)
+  ) u_queue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_maxf_express (12'd1536),
+      .cfg_maxf_normal  (12'd1536),
+      .cfg_quota_express(9'd160),
+      .cfg_quota_normal (9'd160),
+      .phase            (phase),
+      .in_valid         (in_valid),
+      .in_data          (in_data),
+      .in_src           (in_src),
+      .m_valid          (q_valid),
+      .m_ready          (q_ready),
+      .m_data           (q_data),
+      .adm_valid        (adm_valid),
+      .adm_refused      (adm_refused),
+      .adm_src          (adm_src),
+      .ev               (queue_ev)
+  );
+
+  crs_egress_editor #(
+      .PORT(PORT)
+  ) u_editor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_net_id(3'd0),
+      .s_valid   (q_valid),
+      .s_ready   (q_ready),
+      .s_data    (q_data),
+      .m_tdata   (m_tdata),
+      .m_tvalid  (m_tvalid),
+      .m_tready  (m_tready),
+      .m_tlast   (m_tlast),
+      .m_tuser   (m_tuser),
+      .ev        (editor_ev)
+  );
+
+  // FRAMES
+  typedef struct {
+    int           id;
+    int           source;
+    bit           express;
+    bit           held;
+    bit           error;
+    bit           fast;     // a word in every slot rather than at line rate
+    byte unsigned data[$];
+    longint       queued;   // cycle of the word it joins its queue on
+    bit           sent;
+  } frame_t;
+
+  frame_t frames[$];
+  int pending[SOURCES][$];  // frame indices not yet started, per source
+  int current[SOURCES];  // frame being sent, or -1
+  int word_index[SOURCES];
+  int credit[SOURCES];
+  longint idle_until[SOURCES];
+  int expected_order[SOURCES][2][$];  // frame indices per source and class, in send order
+
+  longint cycle = 0;
+  int mode;
+  int backlog;  // bytes sent in and not yet out
+  int errors;
+  int frames_out;
+  int express_waits;
+  int held_drops;
+  int held_drops_seen;
+  int refused;
+  bit done_sending;
+
+  function automatic void fail(string text);
+    if (errors < 10) $display("ERROR at cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  // CLOCK AND CALENDAR
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    phase <= phase + 1'b1;
+  end
+
+  // A word from input s reaches this output in the cycle after phase PORT - s.
+  function automatic int slot_source(logic [`CRS_PHASE_W-1:0] now);
+    int previous;
+    previous = (int'(now) + 3) % 4;
+    if (previous == 0) return -1;
+    return (PORT - previous + 4) % 4;
+  endfunction
+
+  // SOURCES
+  function automatic logic [`CRS_XW_W-1:0] word_of(int index, int position);
+    logic [`CRS_XW_W-1:0] word;
+    int length;
+    length = frames[index].data.size();
+    word   = '0;
+    for (int b = 0; b < 4; b++)
+    if (position * 4 + b < length)
+      word[`CRS_XW_DATA] |= 32'(frames[index].data[position*4+b]) << (24 - 8 * b);
+    word[`CRS_XW_FIRST] = position == 0;
+    word[`CRS_XW_LAST]  = (position + 1) * 4 >= length;
+    word[`CRS_XW_COUNT] = word[`CRS_XW_LAST] ? 2'((length - 1) % 4) : 2'd3;
+    word[`CRS_XW_ERR]   = word[`CRS_XW_LAST] && frames[index].error;
+    if (position == 0) begin
+      word[`CRS_XW_EXPRESS] = frames[index].express;
+      word[`CRS_XW_SRC] = `CRS_PORT_W'(frames[index].source);
+      word[`CRS_XW_HOLD] = frames[index].held;
+      word[`CRS_XW_SEQ] = 16'(frames[index].id);
+    end
+    return word;
+  endfunction
+
+  always @(posedge clk) begin
+    int source;
+    int index;
+    in_valid <= 1'b0;
+    in_data  <= '0;
+    in_src   <= '0;
+    for (int s = 0; s < SOURCES; s++) if (credit[s] < 32) credit[s] += 3;
+    source = slot_source(phase + 1'b1);
+    if (rst_n && source >= 0 && source < SOURCES) begin
+      if (current[source] < 0 && pending[source].size() != 0 && cycle >= idle_until[source] &&
+          backlog < BACKLOG_BYTES) begin
+        current[source] = pending[source].pop_front();
+        word_index[source] = 0;
+        backlog += frames[current[source]].data.size();
+      end
+      index = current[source];
+      if (index >= 0 && (frames[index].fast || credit[source] >= 32)) begin
+        if (!frames[index].fast) credit[source] -= 32;
+        in_valid <= 1'b1;
+        in_src   <= `CRS_PORT_W'(source);
+        in_data  <= word_of(index, word_index[source]);
+        if (word_index[source] == 0 && !frames[index].held) frames[index].queued = cycle + 1;
+        word_index[source]++;
+        if (word_index[source] * 4 >= frames[index].data.size()) begin
+          if (frames[index].held) frames[index].queued = cycle + 1;
+          if (frames[index].held && frames[index].error) begin
+            held_drops++;
+            backlog -= frames[index].data.size();
+          end
+          current[source] = -1;
+          idle_until[source] = cycle + longint'($urandom_range(frames[index].fast ? 8 : 80));
+        end
+      end
+    end
+  end
+
+  // ADMISSION
+  always @(posedge clk) begin
+    if (rst_n && adm_valid && adm_refused) begin
+      refused++;
+      fail($sformatf("input %0d refused at admission", adm_src));
+    end
+    if (rst_n && queue_ev[2]) held_drops_seen++;
+  end
+
+  // SINK
+  byte unsigned out_bytes[$];
+  longint out_first;
+  longint last_end;  // cycle the last beat of the previous frame, or the reset beat, was taken
+  bit marker_seen;
+  bit in_frame;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_tready <= 1'b0;
+    end else begin
+      case (mode)
+        READY_ALWAYS: m_tready <= 1'b1;
+        READY_LINE:   m_tready <= ($urandom_range(7) < 3);
+        default:      m_tready <= ($urandom_range(1) == 0);
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_tvalid && m_tready) begin
+      if (!marker_seen) begin
+        if (!(m_tlast && m_tuser && m_tdata == 8'd0)) fail("first beat is not the reset beat");
+        marker_seen = 1;
+        last_end = cycle;
+      end else begin
+        if (!in_frame) out_first = cycle;
+        in_frame = 1;
+        out_bytes.push_back(m_tdata);
+        if (m_tlast) begin
+          frame_done(m_tuser);
+          out_bytes.delete();
+          in_frame = 0;
+          last_end = cycle;
+        end
+      end
+    end
+  end
+
+  // CHECKS
+  // A normal frame must not start while an express frame that was queued by the end of the
+  // frame before it is still waiting.
+  function automatic void frame_done(bit tuser);
+    int id;
+    int index;
+    int expected;
+    if (out_bytes.size() < 4) begin
+      fail("frame shorter than its id");
+      return;
+    end
+    id = {out_bytes[0], out_bytes[1], out_bytes[2], out_bytes[3]};
+    if (id < 0 || id >= frames.size()) begin
+      fail($sformatf("unknown frame id %0d", id));
+      return;
+    end
+    index = id;
+    if (frames[index].sent) fail($sformatf("frame %0d sent twice", id));
+    frames[index].sent = 1;
+    frames_out++;
+    backlog -= frames[index].data.size();
+
+    if (expected_order[frames[index].source][frames[index].express].size() == 0) begin
+      fail($sformatf("frame %0d not expected", id));
+      return;
+    end
+    expected = expected_order[frames[index].source][frames[index].express].pop_front();
+    if (expected != index)
+      fail($sformatf("frame %0d left before frame %0d of its input and class", id, expected));
+    if (frames[index].held && frames[index].error)
+      fail($sformatf("held frame %0d with an error sent", id));
+    if (out_bytes.size() != frames[index].data.size())
+      fail($sformatf(
+           "frame %0d has %0d bytes, sent in %0d", id, out_bytes.size(), frames[index].data.size()
+           ));
+    else if (out_bytes != frames[index].data) fail($sformatf("frame %0d data differs", id));
+    if (tuser != frames[index].error) fail($sformatf("frame %0d tuser %0d", id, tuser));
+
+    if (!frames[index].express) begin
+      foreach (frames[e]) begin
+        if (frames[e].express && !frames[e].sent && !(frames[e].held && frames[e].error) &&
+            frames[e].queued != 0 && frames[e].queued <= last_end) begin
+          express_waits++;
+          fail($sformatf(
+               "normal frame %0d (first beat %0d) went before express frame %0d queued at %0d, previous frame ended at %0d",
+               id,
+               out_first,
+               e,
+               frames[e].queued,
+               last_end
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // STIMULUS
+  task automatic add_frame(int source, bit express, bit held, bit error, bit fast, int length);
+    frame_t frame;
+    frame.id = frames.size();
+    frame.source = source;
+    frame.express = express;
+    frame.held = held;
+    frame.error = error;
+    frame.fast = fast;
+    frame.queued = 0;
+    frame.sent = 0;
+    for (int b = 0; b < length; b++)
+      frame.data.push_back(b < 4 ? 8'(frame.id >> (24 - 8 * b)) : 8'($urandom));
+    frames.push_back(frame);
+    pending[source].push_back(frame.id);
+    if (!(held && error)) expected_order[source][express].push_back(frame.id);
+  endtask
+
+  function automatic int random_length(int longest);
+    case ($urandom_range(
+        3
+    ))
+      0: return 60;
+      1: return 60 + $urandom_range(60);
+      2: return 60 + $urandom_range(longest - 60);
+      default: return longest - $urandom_range(3);
+    endcase
+  endfunction
+
+  // Mixed classes, held and cut-through frames, errors, both paces.
+  task automatic load_random(int count);
+    int source;
+    bit held;
+    for (int k = 0; k < count; k++) begin
+      source = $urandom_range(SOURCES - 1);
+      held   = $urandom_range(2) == 0;
+      add_frame(source, $urandom_range(3) == 0, held, $urandom_range(7) == 0,
+                held || $urandom_range(1) == 0, random_length(MAX_FRAME));
+    end
+  endtask
+
+  // Long normal frames keep the output busy, short express frames arrive in between, and long
+  // held frames with an error give the page walker work beside the reads.
+  task automatic load_priority(int count);
+    for (int k = 0; k < count; k++) begin
+      add_frame(0, 0, 0, 0, 1, 400 + $urandom_range(MAX_FRAME - 400));
+      add_frame(1, $urandom_range(1) == 0, 0, 0, 0, 60 + $urandom_range(140));
+      add_frame(2, 0, 1, $urandom_range(1) == 0, 1, 600 + $urandom_range(MAX_FRAME - 600));
+      if ($urandom_range(2) == 0) add_frame(2, 1, 1, 0, 1, 60 + $urandom_range(200));
+    end
+  endtask
+
+  // RUN
+  string test;
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    frames_out = 0;
+    express_waits = 0;
+    held_drops = 0;
+    held_drops_seen = 0;
+    refused = 0;
+    backlog = 0;
+    marker_seen = 0;
+    in_frame = 0;
+    last_end = 0;
+    for (int s = 0; s < SOURCES; s++) begin
+      current[s] = -1;
+      credit[s] = 0;
+      idle_until[s] = 0;
+    end
+
+    case (test)
+      "random": begin
+        mode = READY_RANDOM;
+        load_random(600);
+      end
+      "random_line": begin
+        mode = READY_LINE;
+        load_random(400);
+      end
+      "random_fast": begin
+        mode = READY_ALWAYS;
+        load_random(600);
+      end
+      "priority": begin
+        mode = READY_LINE;
+        load_priority(120);
+      end
+      default: begin
+        $display("ERROR unknown test %s", test);
+        $finish;
+      end
+    endcase
+
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        wait (frames_out + held_drops == frames.size());
+        repeat (200) @(posedge clk);
+      end
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        fail($sformatf("time-out with %0d of %0d frames out", frames_out + held_drops, frames.size()
+             ));
+      end
+    join_any
+
+    if (held_drops_seen != held_drops)
+      fail($sformatf("%0d held frames dropped, %0d expected", held_drops_seen, held_drops));
+    if (frames_out != frames.size() - held_drops)
+      fail($sformatf("%0d frames out, %0d expected", frames_out, frames.size() - held_drops));
+    $display("%0d frames out, %0d held frames dropped, %0d cycles", frames_out, held_drops, cycle);
+    if (errors == 0) $display("TEST PASSED %s", test);
+    else $display("TEST FAILED %s with %0d errors", test, errors);
+    $finish;
+  end
+
+endmodule
