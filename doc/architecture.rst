@@ -328,9 +328,12 @@ bits, each a single-port ``crs_ram_sp`` on one fakeram7_256x32 macro with 24 bit
   which costs the reader two cycles per page, or three to five when it runs close behind its writer
   or alloc writes hold the port, against a read rate of about 2.7 times the line rate.
 * Walks. A held frame dropped for its error, and a frame kept for a resend once it has left whole,
-  hand their pages back by walking the chain. Each link is fetched in the cycle the previous one
-  returns, so a walk frees one page per cycle while no alloc write is waiting. The reader starts its
-  next frame when the walk ends.
+  hand their pages back by walking the chain. The reader hands the first page and the page count
+  to a walker and goes on with the next frame. The walker gives way to the reads on the link port
+  and on the page return, and keeps a link it could not use at once. Each link is fetched in the
+  cycle the previous one returns, so a walk frees one page per cycle while the ports are free. A
+  second walk waits in ``R_DROP`` until the first one ends, which needs a dropped or kept frame to
+  follow another within one walk, at most 25 pages.
 * Frame links. Each class queue keeps its head, its tail and the link of its head frame in
   registers. A frame joining behind the head alone goes into the link register, and only a frame
   joining further back is written to the RAM, in the next cycle. A dequeue takes the new head from
@@ -338,6 +341,42 @@ bits, each a single-port ``crs_ram_sp`` on one fakeram7_256x32 macro with 24 bit
   RAM write. Joins come at most three cycles in four, so the fetch waits no more than three cycles.
   Until it returns the reader starts no frame of that class, and while the express queue waits no
   normal frame either, which keeps the strict priority.
+
+Frame choice
+~~~~~~~~~~~~
+
+The reader chooses the next frame only once the frame ahead has left the output. The strict
+priority then holds at the wire and not only at the queue.
+
+* The editor lowers ``s_ready`` from the cycle after it takes a frame's last word until the cycle
+  after that frame's last beat is accepted. It starts with ``s_ready`` low after reset and raises
+  it once the reset beat is accepted.
+* The reader dequeues a head frame only in ``R_IDLE``, with every FIFO credit back and ``s_ready``
+  high. With the FIFO empty, ``s_ready`` low can only mean that the editor still holds a frame's
+  tail. The choice falls one cycle after the last beat at the earliest.
+* A resend follows its cut copy from the same reader state, with no choice between them. Its words
+  wait in the FIFO until the cut copy has left.
+
+Between two frames the output then idles for the descriptor read, the first data read and the
+editor. The egress unit testbench (``crs_egress_tb``, run by ``make test``) sees 7 to 16 idle
+cycles from a last beat to the next first beat when a frame is waiting, and more only when a second
+dropped frame waits for the walker. These cycles cost no line rate. A MAC spends 64 cycles on
+preamble, FCS and gap after every frame, and even an output with no gap has 64 spare cycles in the
+224 of a 60-byte frame at line rate. The express bound covers them as well, because the 1,566 bytes
+of one normal frame in ``theta_out`` include that overhead.
+
+The specification gives a frame 48 cycles from its byte 23 to be queued when it cuts through, and
+96 cycles from its last byte when it is held. Both are about twice the pipeline's worst case:
+
+* Cut-through. The header op is raised 2 cycles after byte 23, waits at most 8 cycles for its turn
+  (the op in flight and three header ops ahead of a host op), and its decision reaches the ingress 7
+  cycles after issue. The first word then waits at most 3 cycles for its slot and passes the
+  ingress and crossbar registers, and the frame joins in the cycle the word arrives, 22 cycles
+  after byte 23 at most.
+* Held. An input sends one word to one output every four cycles from the decision on. Behind a
+  host that sends a byte per cycle the last word therefore leaves as long after the last byte as
+  the decision came after byte 0, at most 23 + 17 cycles, and joins 5 cycles later, 45 cycles after
+  the last byte. At line rate the input is the slower side and the lag is a few cycles.
 
 Calendar
 --------

@@ -88,7 +88,7 @@ module crs_egress_queue_reader #(
   reg [COUNT_W-1:0] page_count_reg;
   reg [PAGE_W-1:0] next_page_reg;
   reg next_valid_reg;  // next_page_reg holds the link of page_reg
-  reg link_back_reg;  // link_data holds the link asked for last cycle
+  reg link_back_reg;  // link_data holds the link the data reads asked for last cycle
   reg first_out_reg;
   reg [CREDIT_W-1:0] credit_reg;
   reg stage1_reg;
@@ -194,19 +194,8 @@ module crs_egress_queue_reader #(
   // PAGE LINKS
   // A data read that starts a page waits for the link of the page before it. The word being
   // stored proves the link is written, and that word is read only after the previous word came
-  // back without its last flag. A drop or release walk asks for the next link in the cycle the
-  // previous one comes back, so it frees a page per cycle while the link port is free.
+  // back without its last flag.
   wire link_for_data = word_free && page_start && !next_valid_reg && !link_back_reg;
-  wire walk = (state_reg == R_DROP);
-  wire walk_last = (page_count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  wire walk_step = walk && link_back_reg;
-  wire [COUNT_W-1:0] walk_left = page_count_reg - {{(COUNT_W - 1) {1'b0}}, walk_step};
-  wire walk_more = (walk_left != {{(COUNT_W - 1) {1'b0}}, 1'b1});
-
-  always @(*) begin
-    link_req  = link_for_data || (walk && (walk_step ? walk_more : !walk_last));
-    link_addr = walk_step ? link_data : page_reg;
-  end
 
   always @(*) begin
     rd_req = desc_request || data_request;
@@ -222,22 +211,83 @@ module crs_egress_queue_reader #(
   wire resend_now = return_last && keep_reg && !rdata[`CRS_BW_ERR] && (actual_len > plen_reg);
 
   // PAGE RETURNS
-  // A frame kept for a resend hands its pages back through the walk once it is sent whole.
+  // A frame kept for a resend hands its pages back through the walker once it is sent whole.
   wire release_kept = return_last && !resend_now && keep_reg;
+  wire data_push = (data_grant && page_start && !keep_reg) ||
+      (return_last && !resend_now && !keep_reg);
 
-  assign push_express = express_reg;
-  assign push_page = page_reg;
+  // PAGE WALKER
+  // A held frame dropped for its error, and a kept frame once it has left whole, hand their
+  // pages back through the walker, which runs beside the reads of the next frame. It gives way
+  // to the reads on the link port and on the page return, and keeps a link it could not use at
+  // once. A page is pushed in the cycle its link comes back, and the next link is asked for in
+  // the same cycle.
+  reg walk_busy_reg;
+  reg walk_express_reg;
+  reg [PAGE_W-1:0] walk_page_reg;
+  reg [COUNT_W-1:0] walk_count_reg;  // pages left, walk_page_reg included
+  reg walk_asked_reg;  // link_data holds the link of walk_page_reg
+  reg walk_known_reg;  // walk_link_reg holds the link of walk_page_reg
+  reg [PAGE_W-1:0] walk_link_reg;
+
+  localparam [COUNT_W-1:0] ONE_PAGE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  localparam [COUNT_W-1:0] TWO_PAGES = {{(COUNT_W - 2) {1'b0}}, 2'd2};
+
+  wire walk_load = (state_reg == R_DROP) && !walk_busy_reg;
+  wire walk_last = (walk_count_reg == ONE_PAGE);
+  wire [PAGE_W-1:0] walk_next = walk_asked_reg ? link_data : walk_link_reg;
+  wire walk_ready = walk_last || walk_asked_reg || walk_known_reg;
+  // The walker stays off every data return and page start, not only off the data pushes, which
+  // keeps the buffer read data out of the link RAM address path.
+  wire walk_push = walk_busy_reg && walk_ready && !data_return && !(data_request && page_start);
+  wire walk_want = walk_push ? (walk_count_reg > TWO_PAGES) :
+      (walk_busy_reg && !walk_last && !walk_asked_reg && !walk_known_reg);
+  wire walk_ask = walk_want && !link_for_data;
 
   always @(*) begin
-    push = 1'b0;
-    if (walk) begin
-      push = walk_step || walk_last;
-    end else if (data_grant && page_start && !keep_reg) begin
-      push = 1'b1;
-    end else if (return_last && !resend_now && !keep_reg) begin
-      push = 1'b1;
+    link_req  = link_for_data || walk_ask;
+    link_addr = link_for_data ? page_reg : walk_push ? walk_next : walk_page_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_busy_reg  <= 1'b0;
+      walk_asked_reg <= 1'b0;
+      walk_known_reg <= 1'b0;
+    end else begin
+      walk_asked_reg <= walk_ask && link_grant;
+      if (walk_load) begin
+        walk_busy_reg  <= 1'b1;
+        walk_known_reg <= 1'b0;
+      end else if (walk_push) begin
+        walk_busy_reg  <= !walk_last;
+        walk_known_reg <= 1'b0;
+      end else if (walk_asked_reg) begin
+        walk_known_reg <= 1'b1;
+      end
     end
   end
+
+  always @(posedge clk) begin
+    if (walk_load) begin
+      walk_page_reg    <= page_reg;
+      walk_count_reg   <= page_count_reg;
+      walk_express_reg <= express_reg;
+    end else if (walk_push) begin
+      walk_page_reg  <= walk_next;
+      walk_count_reg <= walk_count_reg - ONE_PAGE;
+    end
+    if (walk_asked_reg) begin
+      walk_link_reg <= link_data;
+    end
+  end
+
+  always @(*) begin
+    push = data_push || walk_push;
+  end
+
+  assign push_express = walk_push ? walk_express_reg : express_reg;
+  assign push_page = walk_push ? walk_page_reg : page_reg;
 
   // READER STATE
   always @(posedge clk) begin
@@ -269,9 +319,9 @@ module crs_egress_queue_reader #(
       credit_reg       <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, data_grant} +
           {{(CREDIT_W - 1) {1'b0}}, out_pop};
       drop_held_err <= start_drop;
-      link_back_reg <= link_req && link_grant;
+      link_back_reg <= link_for_data && link_grant;
 
-      if (link_back_reg && !walk) begin
+      if (link_back_reg) begin
         next_page_reg  <= link_data;
         next_valid_reg <= 1'b1;
       end
@@ -324,10 +374,7 @@ module crs_egress_queue_reader #(
         end
 
         R_DROP: begin
-          if (walk_step) begin
-            page_reg       <= link_data;
-            page_count_reg <= walk_left;
-          end else if (walk_last) begin
+          if (walk_load) begin
             state_reg <= R_IDLE;
           end
         end

@@ -46,6 +46,9 @@ module crs_egress_queue_checker #(
     input logic [            `CRS_PAGE_W-1:0] page_ram_addr,
     input logic [                        1:0] writer_state       [`CRS_NPORTS],
     input logic [                        1:0] reader_state,
+    input logic                               walk_busy,
+    input logic                               walk_push,
+    input logic                               walk_ask,
     input logic                               frame_ram_ce,
     input logic                               frame_ram_we,
     input logic [            `CRS_PAGE_W-1:0] frame_ram_addr,
@@ -342,12 +345,11 @@ module crs_egress_queue_checker #(
   // With no frame being written, queued or read, and nothing reserved, every page is free.
   localparam logic [1:0] CTX_WRITE = 2'd1;
   localparam logic [1:0] R_IDLE = 2'd0;
-  localparam logic [1:0] R_DROP = 2'd3;
 
   logic queue_at_rest;
   assign queue_at_rest = (writer_state[0] != CTX_WRITE) && (writer_state[1] != CTX_WRITE) &&
       (writer_state[2] != CTX_WRITE) && (writer_state[3] != CTX_WRITE) &&
-      (reader_state == R_IDLE) && !queue_express_ready && !queue_normal_ready &&
+      (reader_state == R_IDLE) && !walk_busy && !queue_express_ready && !queue_normal_ready &&
       (reserved_express == '0) && (reserved_normal == '0);
 
   a_pages_back_at_rest :
@@ -355,7 +357,10 @@ module crs_egress_queue_checker #(
 
   // COVERAGE
   c_walk_step :
-  cover property (reader_state == R_DROP && push && link_req && link_grant);
+  cover property (walk_push && walk_ask && link_grant);
+
+  c_walk_beside_reads :
+  cover property (walk_busy && dequeue);
 
   c_link_port_busy :
   cover property (link_req && !link_grant);
@@ -411,6 +416,9 @@ bind crs_egress_queue crs_egress_queue_checker #(
     .page_ram_addr      (u_pages.u_page_links.addr),
     .writer_state       (u_writer.state_reg),
     .reader_state       (u_reader.state_reg),
+    .walk_busy          (u_reader.walk_busy_reg),
+    .walk_push          (u_reader.walk_push),
+    .walk_ask           (u_reader.walk_ask),
     .frame_ram_ce       (u_pages.u_frame_links.ce),
     .frame_ram_we       (u_pages.u_frame_links.we),
     .frame_ram_addr     (u_pages.u_frame_links.addr),

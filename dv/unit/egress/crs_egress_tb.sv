@@ -203,6 +203,17 @@ module crs_egress_tb;
   longint last_end;  // cycle the last beat of the previous frame, or the reset beat, was taken
   bit marker_seen;
   bit in_frame;
+  bit offered;
+  int gap_min;  // idle cycles from a last beat to the next first beat, with a frame waiting
+  int gap_max;
+
+  function automatic bit frame_waiting(longint by);
+    foreach (frames[f])
+      if (!frames[f].sent && !(frames[f].held && frames[f].error) && frames[f].queued != 0 &&
+          frames[f].queued <= by)
+        return 1;
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -217,6 +228,15 @@ module crs_egress_tb;
   end
 
   always @(posedge clk) begin
+    int gap;
+    if (rst_n && m_tvalid && marker_seen && !in_frame && !offered) begin
+      offered = 1;
+      if (frame_waiting(last_end)) begin
+        gap = int'(cycle - last_end);
+        if (gap < gap_min) gap_min = gap;
+        if (gap > gap_max) gap_max = gap;
+      end
+    end
     if (rst_n && m_tvalid && m_tready) begin
       if (!marker_seen) begin
         if (!(m_tlast && m_tuser && m_tdata == 8'd0)) fail("first beat is not the reset beat");
@@ -230,6 +250,7 @@ module crs_egress_tb;
           frame_done(m_tuser);
           out_bytes.delete();
           in_frame = 0;
+          offered = 0;
           last_end = cycle;
         end
       end
@@ -361,6 +382,9 @@ module crs_egress_tb;
     backlog = 0;
     marker_seen = 0;
     in_frame = 0;
+    offered = 0;
+    gap_min = 1 << 30;
+    gap_max = 0;
     last_end = 0;
     for (int s = 0; s < SOURCES; s++) begin
       current[s] = -1;
@@ -412,6 +436,8 @@ module crs_egress_tb;
     if (frames_out != frames.size() - held_drops)
       fail($sformatf("%0d frames out, %0d expected", frames_out, frames.size() - held_drops));
     $display("%0d frames out, %0d held frames dropped, %0d cycles", frames_out, held_drops, cycle);
+    $display("idle cycles between a last beat and the next first beat with a frame waiting: %0d to %0d",
+             gap_min, gap_max);
     if (errors == 0) $display("TEST PASSED %s", test);
     else $display("TEST FAILED %s with %0d errors", test, errors);
     $finish;
