@@ -358,9 +358,9 @@ priority then holds at the wire and not only at the queue.
   wait in the FIFO until the cut copy has left.
 
 Between two frames the output then idles for the descriptor read, the first data read and the
-editor. The egress unit testbench (``crs_egress_tb``, run by ``make test``) sees 7 to 16 idle
-cycles from a last beat to the next first beat when a frame is waiting, and more only when a second
-dropped frame waits for the walker. These cycles cost no line rate. A MAC spends 64 cycles on
+editor. The egress unit testbench (``crs_egress_tb``, run by ``make test``) sees 7 to 20 idle
+cycles from a last beat to the next first beat when a frame is waiting, and up to 83 in its priority
+tests, where a second dropped frame waits for the walker. These cycles cost no line rate. A MAC spends 64 cycles on
 preamble, FCS and gap after every frame, and even an output with no gap has 64 spare cycles in the
 224 of a 60-byte frame at line rate. The express bound covers them as well, because the 1,566 bytes
 of one normal frame in ``theta_out`` include that overhead.
