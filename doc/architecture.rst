@@ -61,7 +61,7 @@ Units
      - ``crs_sup_tx``, ``crs_host_mux``, ``crs_sup_rx``, ``crs_sup_rx_merge``
      - round timing, frame building, injection into the host input, reception into ops
    * - Registers
-     - ``crs_csr``, ``crs_csr_rule_counters``
+     - ``crs_csr``, ``crs_csr_counters``
      - AXI4-Lite slave, configuration, rule and policer staging, table window, counters, interrupts,
        tick
    * - Primitives
@@ -463,8 +463,8 @@ Registers
 The register slave (``crs_csr``) holds one write and one read in flight. Address and data are
 registered as they are accepted, and the write is applied in the next cycle, merged with the old
 value under ``wstrb``. A read is sampled into ``rdata`` in the cycle after its address is held, so
-the read mux over plain registers, counters and windows ends in a flop and no decode sits on the
-AXI4-Lite outputs.
+the read mux over plain registers and windows ends in a flop and no decode sits on the AXI4-Lite
+outputs. A counter read waits for its op in the counter engine (see `Counters`_).
 
 Rules and policers are written through staging flops in ``crs_csr`` and reach the classifier on
 these signals:
@@ -496,18 +496,65 @@ The table window sets ``busy`` and ``tbl_req_valid`` together. ``tbl_req_valid``
 Counters
 ~~~~~~~~
 
-* Every event vector bit is registered once, then drives its own 32-bit incrementer. The top
-  builds the 112-bit vector from the ingress, lookup, queue and editor slices, with the
-  classifier's per-port drops at ``16p + 7``.
-* The 96 rule counters (3,072 flops) sit in ``crs_csr_rule_counters``. The lookup sends at most one
-  header event and one end-of-frame event per cycle, so one incrementer for frames, one for
-  policer drops and one 12-bit-input adder for bytes serve all 32 rules. Each is a 32:1 read,
-  an add and a write back in one cycle, after one register stage on the event. A header event
-  writes the policer-drop counter too, adding 0 when the frame was not dropped.
-* The counter flops are not reset. Each rule has a live bit for frames and policer drops and one
-  for bytes, cleared by reset and set by the first update. A counter whose live bit is clear reads
-  0 and its first update adds to 0, so only 64 flops carry a reset.
-* The AXI4-Lite read of a rule counter uses a 32:1 mux per counter kind and a 3:1 word select.
+The event counters and the rule counters live in one fakeram7_256x32 in ``crs_csr_counters``. Word
+``n`` holds event counter ``n`` and word ``128 + 4r + k`` holds counter ``k`` of rule ``r`` (frames,
+bytes, policer drops). That is 96 event words and 96 rule words, and the other 64 words are never
+touched. Events do not go to the RAM directly. Each used word has a small pending count in flops,
+and an engine merges pending counts into the RAM.
+
+* Every event vector bit is registered once and counts into a 10-bit pending count. The top builds
+  the 112-bit vector from the ingress, lookup, queue and editor slices, with the classifier's
+  per-port drops at ``16p + 7``.
+* The rule hit and byte events from the lookup are registered once as well. A hit counts into the
+  rule's 9-bit frame count and, when policed, its 9-bit policer-drop count. A byte update adds its
+  length into the rule's 21-bit byte count through one shared adder, because at most one byte
+  update comes per cycle.
+* An op takes two cycles. In the first the RAM reads the word, and the pending count is copied into
+  the op and restarted from the event of that cycle. In the second the RAM word plus the copy is
+  written back. Ops never overlap, so a read never meets a write in flight and needs no bypass.
+* The sweep walks the 192 used words in address order, one op per word. A register read of a
+  counter takes the next op slot ahead of the sweep and answers with the merged sum, so it includes
+  the pending count. The read waits at most for the end of a sweep op and answers 3 or 4 cycles
+  after acceptance, one or two cycles later than other reads.
+* The RAM is not reset. The first pass after reset writes every used word with its pending count,
+  one word per cycle and without a read. A read in that pass merges as usual when its word has been
+  written already, and otherwise answers with the pending count alone and leaves it in place.
+* Unused event indices are answered 0 by the read decode in ``crs_csr`` without an op.
+
+The flush order is fixed. Up to 96 event lines can pulse in every cycle while the RAM completes one
+merge every two cycles, so no priority order keeps up with the sum of the events, and the bound has
+to come from the period in which every word is visited. A fixed order gives that period with no
+comparators. The pending widths follow from the worst case below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Worst case
+   * - read ops between two sweep ops
+     - 1, because the read channel holds one read and accepts the next one at the earliest two
+       cycles after the previous answer, while a sweep op starts in the cycle after the answer
+   * - cycles per sweep step
+     - 4 (one sweep op and one read op)
+   * - cycles between two merges of one word
+     - 768 (192 steps)
+   * - first pass after reset
+     - 576 cycles (192 one-cycle writes, each after at most one read op). A word written at step
+       ``j`` waits for the other ``191 - j`` writes and ``j + 1`` sweep steps, at most 768 cycles
+   * - events of one line between merges
+     - 768, one per cycle, in a 10-bit count (1,023)
+   * - rule hits or policer drops between merges
+     - 384, one every other cycle, in a 9-bit count (511)
+   * - rule bytes between merges
+     - 384 frames of at most 4,095 bytes (the width of the length field), 1,572,480, in a 21-bit
+       count (2,097,151)
+
+The checker ``crs_csr_counters_checker`` keeps its own unbounded count of every word's events since
+its last merge and asserts that the count taken by the engine equals it, that it never passes the
+word's capacity, that a word waits at most 768 cycles, that the first pass ends within 576 cycles,
+and the two facts the bound rests on: rule hits and byte updates never come in consecutive cycles,
+and two read ops never follow each other. The unit bench (``dv/unit/counters``) drives every event
+line in every cycle with back-to-back register reads and checks every read against its own counts.
 
 Interrupts
 ~~~~~~~~~~
@@ -540,6 +587,9 @@ Memories
    * - page links, frame links
      - 4 x 256 x 8 each
      - one fakeram7_256x32 each per output
+   * - event and rule counters
+     - 256 x 32, 192 words used
+     - one fakeram7_256x32
    * - ingress buffers, free page maps
      - flops
      -

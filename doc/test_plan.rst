@@ -10,7 +10,9 @@ input mux and the supervision receivers share a unit testbench (``crs_sup_tb``),
 frame byte against the frame format of the specification and every round start against the ticks.
 The lookup engine has a unit testbench (``crs_lookup_tb``) for the supervision op, the table reads
 and the proxy walk, which the top level reaches only through units built beside it. It computes
-table slots with its own copy of the specification's hash. Every bench runs from random
+table slots with its own copy of the specification's hash. The counters of the register block have
+a unit testbench (``crs_counters_tb``) that pulses event lines and rule events at the highest rate
+the interfaces allow and checks every counter read against its own event counts. Every bench runs from random
 initial state with all bound checkers on, and tshark checks every output pcap.
 
 Expected values come from the reference model, the ring model or the specification, never from the
@@ -98,6 +100,9 @@ Features and their tests
    * - classifier (Classifier, Rule counters)
      - ``top cls_fields``, ``top cls_priority``, ``top cls_actions``, ``top cls_commit_traffic``,
        ``top cls_random``, ``top cls_registers``
+   * - counters at the highest event rate, reads in the first cycles after reset, byte counter wrap
+       (Counters, Rule counters, Requests that meet)
+     - ``counters stress``, ``counters reset``, ``counters wrap``
    * - policers (Policers)
      - ``top cls_policer``, ``top cls_actions``, ``top cls_registers``, ``top cls_random_police``
    * - requests that meet, reset inside the init walk, a whole buffer taken, full express queues

@@ -130,16 +130,22 @@ module crs_csr (
 
   // COUNTER MAP
   // Indices 6 and 7 of each output block and the global indices past the lookup's slice have no
-  // event, so they get no counter and read 0.
+  // event, so they get no counter and read 0 without a RAM access.
+  localparam CNT_ADDR_W = `CRS_CNT_ADDR_W;
+  localparam [COUNTER_INDEX_W-1:0] OUTPUT_FIRST = `CRS_EV_OUT_BASE(0);
+  localparam [COUNTER_INDEX_W-1:0] GLOBAL_FIRST = `CRS_EV_GLOBAL_BASE;
+  localparam [COUNTER_INDEX_W-1:0] GLOBAL_END = `CRS_EV_GLOBAL_BASE + `CRS_GEV_W;
+  localparam [2:0] OUTPUT_LAST_KIND = `CRS_EV_PRED_MISMATCH;
+
   function counter_used;
-    input integer number;
+    input [COUNTER_INDEX_W-1:0] number;
     begin
-      if (number < `CRS_EV_OUT_BASE(0)) begin
+      if (number < OUTPUT_FIRST) begin
         counter_used = 1'b1;
-      end else if (number < `CRS_EV_GLOBAL_BASE) begin
-        counter_used = ((number - `CRS_EV_OUT_BASE(0)) % 8) <= `CRS_EV_PRED_MISMATCH;
+      end else if (number < GLOBAL_FIRST) begin
+        counter_used = number[2:0] <= OUTPUT_LAST_KIND;
       end else begin
-        counter_used = (number - `CRS_EV_GLOBAL_BASE) < `CRS_GEV_W;
+        counter_used = number < GLOBAL_END;
       end
     end
   endfunction
@@ -175,7 +181,11 @@ module crs_csr (
   wire tbl_data_hit;
   wire [WORD_W-1:0] rule_counter_word;
   wire rule_counter_hit;
-  wire [31:0] rule_counter_value;
+  wire event_counter_hit;
+  wire counter_read;
+  wire [CNT_ADDR_W-1:0] counter_address;
+  wire counter_read_done;
+  wire [31:0] counter_read_value;
   reg [31:0] read_data;
   reg read_ok;
 
@@ -239,9 +249,8 @@ module crs_csr (
   reg irq_reg;
   wire policed_event;
 
-  // EVENTS AND COUNTERS
+  // EVENTS
   reg [`CRS_EV_N-1:0] ev_reg;
-  wire [31:0] counter_value[0:`CRS_EV_N-1];
 
   // TICK
   reg [TIMER_W-1:0] tick_count_reg;
@@ -611,8 +620,8 @@ module crs_csr (
   assign tbl_req_slot  = tbl_slot_reg;
 
   // EVENT COUNTERS
-  // Events are registered before the counters and the interrupt status, which keeps the 32-bit
-  // adders off the event logic of the other units.
+  // Events are registered before the counters and the interrupt status, which keeps the counter
+  // logic off the event logic of the other units.
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_reg <= {`CRS_EV_N{1'b0}};
@@ -621,44 +630,33 @@ module crs_csr (
     end
   end
 
-  genvar index;
-  generate
-    for (index = 0; index < `CRS_EV_N; index = index + 1) begin : g_counter
-      if (counter_used(index)) begin : g_used
-        reg [31:0] count_reg;
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            count_reg <= 32'd0;
-          end else if (ev_reg[index]) begin
-            count_reg <= count_reg + 32'd1;
-          end
-        end
-
-        assign counter_value[index] = count_reg;
-      end else begin : g_unused
-        assign counter_value[index] = 32'd0;
-      end
-    end
-  endgenerate
-
   // RULE COUNTERS
   assign rule_counter_word = ar_word_reg - RULE_COUNTER_BASE_WORD;
   assign rule_counter_hit = (rule_counter_word < RULE_COUNTER_WORDS) &&
       (rule_counter_word[1:0] != RULE_COUNTER_UNUSED_WORD);
 
-  crs_csr_rule_counters u_rule_counters (
+  // COUNTER RAM
+  // A counter read waits for its own op in the counter engine, one or two cycles longer than
+  // other reads.
+  assign event_counter_hit = counter_hit && counter_used(counter_index);
+  assign counter_read = ar_held_reg && (event_counter_hit || rule_counter_hit);
+  assign counter_address = counter_hit ? {1'b0, counter_index} :
+      {1'b1, rule_counter_word[CNT_ADDR_W-2:0]};
+
+  crs_csr_counters u_counters (
       .clk          (clk),
       .rst_n        (rst_n),
+      .event_pulse  (ev_reg),
       .hit_valid    (rule_hit_valid),
       .hit_index    (rule_hit_index),
       .hit_policed  (rule_hit_policed),
       .bytes_valid  (rule_bytes_valid),
       .bytes_index  (rule_bytes_index),
       .bytes_len    (rule_bytes_len),
-      .read_rule    (rule_counter_word[RULE_W+1:2]),
-      .read_word    (rule_counter_word[1:0]),
-      .read_value   (rule_counter_value),
+      .read_valid   (counter_read),
+      .read_address (counter_address),
+      .read_done    (counter_read_done),
+      .read_value   (counter_read_value),
       .policed_event(policed_event)
   );
 
@@ -745,7 +743,14 @@ module crs_csr (
         ar_held_reg <= 1'b1;
         ar_word_reg <= s_axil_araddr[ADDR_W-1:2];
       end
-      if (ar_held_reg) begin
+      if (counter_read) begin
+        if (counter_read_done) begin
+          ar_held_reg <= 1'b0;
+          rvalid_reg  <= 1'b1;
+          rdata_reg   <= counter_read_value;
+          rresp_reg   <= RESP_OKAY;
+        end
+      end else if (ar_held_reg) begin
         ar_held_reg <= 1'b0;
         rvalid_reg  <= 1'b1;
         rdata_reg   <= read_data;
@@ -808,12 +813,10 @@ module crs_csr (
       `CRS_REG_POL_LEVEL_P: read_data = pol_level_p_reg;
       `CRS_REG_TBL_CMD: read_data = view_tbl_cmd;
       default: begin
-        if (counter_hit) begin
-          read_data = counter_value[counter_index];
-        end else if (tbl_data_hit) begin
+        if (tbl_data_hit) begin
           read_data = tbl_data_reg[tbl_data_index*32+:32];
-        end else if (rule_counter_hit) begin
-          read_data = rule_counter_value;
+        end else if (counter_hit || rule_counter_hit) begin
+          read_data = 32'd0;  // unused index, the others answer from the counter RAM
         end else begin
           read_data = 32'd0;
           read_ok   = 1'b0;

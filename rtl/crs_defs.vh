@@ -267,6 +267,14 @@
 `define CRS_OEV_W 6
 `define CRS_GEV_W 8
 
+// COUNTER RAM WORDS
+// Word n holds event counter n, and word 128 + 4r + k holds counter k of rule r.
+`define CRS_CNT_ADDR_W 8
+`define CRS_CNT_RULE_BASE 128
+`define CRS_CNT_FRAMES 2'd0
+`define CRS_CNT_BYTES 2'd1
+`define CRS_CNT_POLICED 2'd2
+
 // INTERRUPT STATUS BITS
 `define CRS_IRQ_W 11
 `define CRS_IRQ_TWIN_LOSS 0

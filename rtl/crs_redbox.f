@@ -20,7 +20,7 @@ rtl/crs_egress_queue_writer.v
 rtl/crs_egress_queue_reader.v
 rtl/crs_egress_queue.v
 rtl/crs_egress_editor.v
-rtl/crs_csr_rule_counters.v
+rtl/crs_csr_counters.v
 rtl/crs_csr.v
 rtl/crs_sup_tx.v
 rtl/crs_sup_rx.v

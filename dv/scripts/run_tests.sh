@@ -9,6 +9,7 @@ history     dv/unit/history.f    crs_history_tb
 classifier  dv/unit/classifier.f crs_classifier_tb
 supervision dv/unit/supervision.f crs_sup_tb
 lookup      dv/unit/lookup.f     crs_lookup_tb
+counters    dv/unit/counters.f   crs_counters_tb
 ring        dv/tb_ring.f         crs_tb_ring
 '
 

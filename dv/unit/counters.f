@@ -1,0 +1,2 @@
+dv/bfm/crs_axil_master.sv
+dv/unit/counters/crs_counters_tb.sv
