@@ -752,7 +752,10 @@ Registers
 
 Byte addresses on ``s_axil``. Address bits 1:0 are ignored. Every register is 32 bits wide and
 unused bits read 0. A write takes effect, and a read is sampled, in the cycle after the transfer is
-accepted. A counter or status bit shows an event two cycles after it happens. ``wstrb`` is
+accepted. A counter or status bit shows an event two cycles after it happens. A read answers two
+cycles after it is accepted, except a read of a ``COUNTER``, ``RULE_FRAMES``, ``RULE_BYTES`` or
+``RULE_POLICED`` register other than an unused counter index, which answers three or four cycles
+after it is accepted, with its value sampled as for any other read. ``wstrb`` is
 honoured per byte. An unmapped address, or a write to a read-only register, answers SLVERR and
 changes nothing (a read of an unmapped address returns 0).
 
