@@ -369,6 +369,13 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_table_write_while_busy``
      - ``crs_csr_checker``
      - ``TBL_CMD`` is written while a table read is busy
+   * - ``c_read_written_in_init``, ``c_read_unwritten_in_init``
+     - ``crs_csr_counters_checker``
+     - a counter read in the first pass after reset finds its RAM word written, and not yet written
+   * - ``c_take_with_event``, ``c_bytes_take_with_update``
+     - ``crs_csr_counters_checker``
+     - a pending count is taken in a cycle with an event of its own, on an event line and on a rule's
+       bytes
    * - ``c_host_pause_in_frame``
      - ``crs_redbox_cover``
      - the host input has paused 1,000 cycles inside a frame while an output sends (review case 2)
