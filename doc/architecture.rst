@@ -500,28 +500,29 @@ The event counters and the rule counters live in one fakeram7_256x32 in ``crs_cs
 ``n`` holds event counter ``n`` and word ``128 + 4r + k`` holds counter ``k`` of rule ``r`` (frames,
 bytes, policer drops). That is 96 event words and 96 rule words, and the other 64 words are never
 touched. Events do not go to the RAM directly. Each used word has a small pending count in flops,
-and an engine merges pending counts into the RAM.
+and a sweep merges the pending counts into the RAM.
 
-* Every event vector bit is registered once and counts into a 10-bit pending count. The top builds
+* Every event vector bit is registered once and counts into a 9-bit pending count. The top builds
   the 112-bit vector from the ingress, lookup, queue and editor slices, with the classifier's
   per-port drops at ``16p + 7``.
 * The rule hit and byte events from the lookup are registered once as well. A hit counts into the
-  rule's 9-bit frame count and, when policed, its 9-bit policer-drop count. A byte update adds its
-  length into the rule's 21-bit byte count through one shared adder, because at most one byte
+  rule's 8-bit frame count and, when policed, its 8-bit policer-drop count. A byte update adds its
+  length into the rule's 20-bit byte count through one shared adder, because at most one byte
   update comes per cycle.
-* An op takes two cycles. In the first the RAM reads the word, and the pending count is copied into
-  the op and restarted from the event of that cycle. In the second the RAM word plus the copy is
-  written back. Ops never overlap, so a read never meets a write in flight and needs no bypass.
-* The sweep walks the 192 used words in address order, one op per word. A register read of a
-  counter takes the next op slot ahead of the sweep and answers with the merged sum, so it includes
-  the pending count. The read waits at most for the end of a sweep op and answers 3 or 4 cycles
-  after acceptance, one or two cycles later than other reads.
+* A sweep op takes two cycles. In the first the RAM reads the word, and the pending count is copied
+  into the op and restarted from the event of that cycle. In the second the RAM word plus the copy
+  is written back. The sweep walks the 192 used words in address order, one op per word.
+* A register read of a counter reads its RAM word between two sweep ops and copies the pending
+  count without changing it. The sum goes to ``rdata`` in the next cycle, while the next sweep op
+  already reads the RAM. No merge is in flight when a read starts, so the RAM word and the pending
+  count always belong together. The read waits at most for the end of a sweep op and answers 3 or
+  4 cycles after acceptance, one or two cycles later than other reads.
 * The RAM is not reset. The first pass after reset writes every used word with its pending count,
-  one word per cycle and without a read. A read in that pass merges as usual when its word has been
-  written already, and otherwise answers with the pending count alone and leaves it in place.
-* Unused event indices are answered 0 by the read decode in ``crs_csr`` without an op.
+  one word per cycle and without a read. A register read in that pass adds the RAM word only when
+  the pass has already written it.
+* Unused event indices are answered 0 by the read decode in ``crs_csr`` without a RAM read.
 
-The flush order is fixed. Up to 96 event lines can pulse in every cycle while the RAM completes one
+The sweep order is fixed. Up to 96 event lines can pulse in every cycle while the RAM completes one
 merge every two cycles, so no priority order keeps up with the sum of the events, and the bound has
 to come from the period in which every word is visited. A fixed order gives that period with no
 comparators. The pending widths follow from the worst case below.
@@ -531,30 +532,32 @@ comparators. The pending widths follow from the worst case below.
 
    * - Quantity
      - Worst case
-   * - read ops between two sweep ops
-     - 1, because the read channel holds one read and accepts the next one at the earliest two
-       cycles after the previous answer, while a sweep op starts in the cycle after the answer
-   * - cycles per sweep step
-     - 4 (one sweep op and one read op)
-   * - cycles between two merges of one word
-     - 768 (192 steps)
+   * - register reads between two sweep ops
+     - 1, and at least two sweep ops between two reads, because the next read reaches the counters
+       at the earliest four cycles after the previous one read the RAM, when the second sweep op
+       since then is in its write cycle
+   * - cycles between two merges of one word by the sweep
+     - 480 (192 sweep ops of two cycles and 96 read cycles)
    * - first pass after reset
-     - 576 cycles (192 one-cycle writes, each after at most one read op). A word written at step
-       ``j`` waits for the other ``191 - j`` writes and ``j + 1`` sweep steps, at most 768 cycles
+     - 256 cycles (192 writes and at most 64 read cycles)
+   * - cycles from a word's write in the first pass to its first merge
+     - 484. For the word at step ``j`` that is the other ``191 - j`` writes with one read cycle per
+       three writes, then ``j + 1`` sweep ops with one read cycle per two ops, at most 482
    * - events of one line between merges
-     - 768, one per cycle, in a 10-bit count (1,023)
+     - 484, one per cycle, in a 9-bit count (511)
    * - rule hits or policer drops between merges
-     - 384, one every other cycle, in a 9-bit count (511)
+     - 242, one every other cycle, in an 8-bit count (255)
    * - rule bytes between merges
-     - 384 frames of at most 4,095 bytes (the width of the length field), 1,572,480, in a 21-bit
-       count (2,097,151)
+     - 242 frames of at most 4,095 bytes (the width of the length field), 990,990, in a 20-bit
+       count (1,048,575)
 
 The checker ``crs_csr_counters_checker`` keeps its own unbounded count of every word's events since
-its last merge and asserts that the count taken by the engine equals it, that it never passes the
-word's capacity, that a word waits at most 768 cycles, that the first pass ends within 576 cycles,
-and the two facts the bound rests on: rule hits and byte updates never come in consecutive cycles,
-and two read ops never follow each other. The unit bench (``dv/unit/counters``) drives every event
-line in every cycle with back-to-back register reads and checks every read against its own counts.
+its last merge. It asserts that the count taken by a sweep op or added by a register read equals
+it, that it never passes the word's capacity, that no word waits more than 484 cycles, that the
+first pass ends within 256 cycles, and the two facts the bound rests on: rule hits and byte updates
+never come in consecutive cycles, and register reads of the RAM are at least four cycles apart. The
+unit bench (``dv/unit/counters``) drives every event line in every cycle with back-to-back
+register reads and checks every read against its own counts.
 
 Interrupts
 ~~~~~~~~~~

@@ -30,11 +30,11 @@ module crs_csr_counters (
   localparam EVENT_WORDS = `CRS_CNT_RULE_BASE;
 
   // PENDING COUNT WIDTHS
-  // Every word is merged at least once in 768 cycles. An event line can pulse every cycle, a rule
+  // Every word is merged at least once in 484 cycles. An event line can pulse every cycle, a rule
   // hit or byte update comes at most every other cycle, and one frame adds at most 4,095 bytes.
-  localparam EVENT_PEND_W = 10;
-  localparam HIT_PEND_W = 9;
-  localparam BYTES_PEND_W = 21;
+  localparam EVENT_PEND_W = 9;
+  localparam HIT_PEND_W = 8;
+  localparam BYTES_PEND_W = 20;
   localparam PEND_W = BYTES_PEND_W;
 
   // SWEEP ORDER
@@ -112,14 +112,15 @@ module crs_csr_counters (
   assign policed_event = hit_policed_reg;
 
   // ENGINE
-  // An op takes two cycles: the RAM read with the pending count moved aside, then the sum written
-  // back. A register read is an op of its own word, so its answer includes the pending count.
-  // The first pass after reset writes the pending counts over the unreset RAM one word a cycle.
+  // A sweep op takes two cycles: the RAM read with the pending count moved aside, then the sum
+  // written back. A register read takes one RAM read and adds the pending count in the next cycle
+  // without changing it, while the next op already starts. The first pass after reset writes the
+  // pending counts over the unreset RAM one word a cycle.
   reg               init_reg;
   reg  [ADDR_W-1:0] sweep_address_reg;
   reg               merge_phase_reg;
-  reg               op_read_reg;
-  reg               op_merge_reg;  // the word was written, so the op adds it
+  reg               answer_phase_reg;
+  reg               answer_written_reg;  // the read word was written, so the answer adds it
   reg  [ADDR_W-1:0] op_address_reg;
   reg  [PEND_W-1:0] op_pending_reg;
   reg  [PEND_W-1:0] pick_pending;
@@ -134,28 +135,26 @@ module crs_csr_counters (
   wire [      31:0] merged;
 
   assign read_written = !init_reg || (read_address < sweep_address_reg);
-  assign issue_read = !merge_phase_reg && read_valid;
-  assign issue_init = !merge_phase_reg && !read_valid && init_reg;
-  assign issue_sweep = !merge_phase_reg && !read_valid && !init_reg;
-  assign pick_address = read_valid ? read_address : sweep_address_reg;
-  assign take_valid = issue_init || issue_sweep || (issue_read && read_written);
+  assign issue_read = !merge_phase_reg && !answer_phase_reg && read_valid;
+  assign issue_init = !merge_phase_reg && !issue_read && init_reg;
+  assign issue_sweep = !merge_phase_reg && !issue_read && !init_reg;
+  assign pick_address = issue_read ? read_address : sweep_address_reg;
+  assign take_valid = issue_init || issue_sweep;
   assign take_word = {{(WORDS - 1) {1'b0}}, take_valid} << pick_address;
   assign merged = ram_rdata + {{(32 - PEND_W) {1'b0}}, op_pending_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_reg          <= 1'b1;
-      sweep_address_reg <= {ADDR_W{1'b0}};
-      merge_phase_reg   <= 1'b0;
-      op_read_reg       <= 1'b0;
-      op_merge_reg      <= 1'b0;
+      init_reg           <= 1'b1;
+      sweep_address_reg  <= {ADDR_W{1'b0}};
+      merge_phase_reg    <= 1'b0;
+      answer_phase_reg   <= 1'b0;
+      answer_written_reg <= 1'b0;
     end else begin
-      merge_phase_reg <= issue_read || issue_sweep;
-      if (issue_read || issue_sweep) begin
-        op_read_reg  <= issue_read;
-        op_merge_reg <= issue_sweep || read_written;
-      end
-      if (issue_init || issue_sweep) sweep_address_reg <= sweep_next(sweep_address_reg);
+      merge_phase_reg  <= issue_sweep;
+      answer_phase_reg <= issue_read;
+      if (issue_read) answer_written_reg <= read_written;
+      if (take_valid) sweep_address_reg <= sweep_next(sweep_address_reg);
       if (issue_init && (sweep_address_reg == RULE_LAST)) init_reg <= 1'b0;
     end
   end
@@ -167,11 +166,11 @@ module crs_csr_counters (
     end
   end
 
-  assign read_done  = merge_phase_reg && op_read_reg;
-  assign read_value = op_merge_reg ? merged : {{(32 - PEND_W) {1'b0}}, op_pending_reg};
+  assign read_done  = answer_phase_reg;
+  assign read_value = answer_written_reg ? merged : {{(32 - PEND_W) {1'b0}}, op_pending_reg};
 
   // COUNTER RAM
-  wire              ram_ce = take_valid || (merge_phase_reg && op_merge_reg);
+  wire              ram_ce = take_valid || (issue_read && read_written) || merge_phase_reg;
   wire              ram_we = issue_init || merge_phase_reg;
   wire [ADDR_W-1:0] ram_address = merge_phase_reg ? op_address_reg : pick_address;
   wire [      31:0] ram_wdata = merge_phase_reg ? merged : {{(32 - PEND_W) {1'b0}}, pick_pending};

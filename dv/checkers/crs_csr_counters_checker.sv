@@ -15,7 +15,7 @@ module crs_csr_counters_checker (
     input logic [     `CRS_LEN_W-1:0] bytes_len_reg,
     input logic                       take_valid,
     input logic [`CRS_CNT_ADDR_W-1:0] pick_address,
-    input logic [               20:0] pick_pending,
+    input logic [               19:0] pick_pending,
     input logic                       issue_read,
     input logic                       issue_init,
     input logic                       issue_sweep,
@@ -27,8 +27,8 @@ module crs_csr_counters_checker (
 
   localparam int WORDS = 1 << `CRS_CNT_ADDR_W;
   localparam int RULE_BASE = `CRS_CNT_RULE_BASE;
-  localparam longint MERGE_LIMIT = 768;  // cycles between two merges of one word
-  localparam int INIT_LIMIT = 576;  // cycles of the first pass with reads in between
+  localparam longint MERGE_LIMIT = 484;  // cycles between two merges of one word
+  localparam int INIT_LIMIT = 256;  // cycles of the first pass with reads in between
   localparam int READ_WAIT_LIMIT = 2;
 
   default clocking cb @(posedge clk);
@@ -58,14 +58,14 @@ module crs_csr_counters_checker (
     for (int e = 0; e < 4; e++)
     for (int k = 0; k <= `CRS_EV_PRED_MISMATCH; k++) kind[64+8*e+k] = KIND_EVENT;
     for (int g = 0; g < `CRS_GEV_W; g++) kind[96+g] = KIND_EVENT;
-    for (int n = 0; n < RULE_BASE; n++) if (kind[n] == KIND_EVENT) capacity[n] = (1 << 10) - 1;
+    for (int n = 0; n < RULE_BASE; n++) if (kind[n] == KIND_EVENT) capacity[n] = (1 << 9) - 1;
     for (int r = 0; r < `CRS_RULES; r++) begin
       kind[RULE_BASE+4*r+0] = KIND_FRAMES;
       kind[RULE_BASE+4*r+1] = KIND_BYTES;
       kind[RULE_BASE+4*r+2] = KIND_POLICED;
-      capacity[RULE_BASE+4*r+0] = (1 << 9) - 1;
-      capacity[RULE_BASE+4*r+1] = (1 << 21) - 1;
-      capacity[RULE_BASE+4*r+2] = (1 << 9) - 1;
+      capacity[RULE_BASE+4*r+0] = (1 << 8) - 1;
+      capacity[RULE_BASE+4*r+1] = (1 << 20) - 1;
+      capacity[RULE_BASE+4*r+2] = (1 << 8) - 1;
     end
   end
 
@@ -106,6 +106,17 @@ module crs_csr_counters_checker (
         last_take[w] = now;
       end
     end else begin
+      if (issue_read) begin
+        a_read_exact :
+        assert (longint'(pick_pending) == shadow[int'(pick_address)])
+        else
+          $error(
+              "read of word %0d added %0d, its events since the last take are %0d",
+              pick_address,
+              pick_pending,
+              shadow[int'(pick_address)]
+          );
+      end
       if (take_valid) begin
         int word;
         word = int'(pick_address);
@@ -134,24 +145,27 @@ module crs_csr_counters_checker (
   end
 
   // OPS
-  logic last_read_q;
-  int   read_wait_q;
-  int   init_cycles_q;
+  localparam int READ_GAP = 3;  // cycles between two reads of the RAM for registers
+
+  int read_gap_q;
+  int read_wait_q;
+  int init_cycles_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_read_q   <= 1'b0;
+      read_gap_q    <= READ_GAP;
       read_wait_q   <= 0;
       init_cycles_q <= 0;
     end else begin
-      if (issue_read || issue_init || issue_sweep) last_read_q <= issue_read;
+      if (issue_read) read_gap_q <= 0;
+      else if (read_gap_q < READ_GAP) read_gap_q <= read_gap_q + 1;
       read_wait_q <= (read_valid && !read_done) ? read_wait_q + 1 : 0;
       if (init_reg) init_cycles_q <= init_cycles_q + 1;
     end
   end
 
   // The merge interval rests on these two: at most one rule update of each kind every other
-  // cycle, and never two read ops in a row.
+  // cycle, and reads of the RAM for registers at least four cycles apart.
   a_hits_apart :
   assert property (hit_valid |=> !hit_valid);
 
@@ -159,7 +173,7 @@ module crs_csr_counters_checker (
   assert property (bytes_valid |=> !bytes_valid);
 
   a_reads_apart :
-  assert property (issue_read |-> !last_read_q);
+  assert property (issue_read |-> read_gap_q >= READ_GAP);
 
   a_read_wait :
   assert property (read_wait_q <= READ_WAIT_LIMIT);
