@@ -61,7 +61,7 @@ Units
      - ``crs_sup_tx``, ``crs_host_mux``, ``crs_sup_rx``, ``crs_sup_rx_merge``
      - round timing, frame building, injection into the host input, reception into ops
    * - Registers
-     - ``crs_csr``, ``crs_csr_rule_counters``
+     - ``crs_csr``, ``crs_csr_counters``
      - AXI4-Lite slave, configuration, rule and policer staging, table window, counters, interrupts,
        tick
    * - Primitives
@@ -502,8 +502,8 @@ Registers
 The register slave (``crs_csr``) holds one write and one read in flight. Address and data are
 registered as they are accepted, and the write is applied in the next cycle, merged with the old
 value under ``wstrb``. A read is sampled into ``rdata`` in the cycle after its address is held, so
-the read mux over plain registers, counters and windows ends in a flop and no decode sits on the
-AXI4-Lite outputs.
+the read mux over plain registers and windows ends in a flop and no decode sits on the AXI4-Lite
+outputs. A counter read waits for its op in the counter engine (see `Counters`_).
 
 Rules and policers are written through staging flops in ``crs_csr`` and reach the classifier on
 these signals:
@@ -535,18 +535,68 @@ The table window sets ``busy`` and ``tbl_req_valid`` together. ``tbl_req_valid``
 Counters
 ~~~~~~~~
 
-* Every event vector bit is registered once, then drives its own 32-bit incrementer. The top
-  builds the 112-bit vector from the ingress, lookup, queue and editor slices, with the
-  classifier's per-port drops at ``16p + 7``.
-* The 96 rule counters (3,072 flops) sit in ``crs_csr_rule_counters``. The lookup sends at most one
-  header event and one end-of-frame event per cycle, so one incrementer for frames, one for
-  policer drops and one 12-bit-input adder for bytes serve all 32 rules. Each is a 32:1 read,
-  an add and a write back in one cycle, after one register stage on the event. A header event
-  writes the policer-drop counter too, adding 0 when the frame was not dropped.
-* The counter flops are not reset. Each rule has a live bit for frames and policer drops and one
-  for bytes, cleared by reset and set by the first update. A counter whose live bit is clear reads
-  0 and its first update adds to 0, so only 64 flops carry a reset.
-* The AXI4-Lite read of a rule counter uses a 32:1 mux per counter kind and a 3:1 word select.
+The event counters and the rule counters live in one fakeram7_256x32 in ``crs_csr_counters``. Word
+``n`` holds event counter ``n`` and word ``128 + 4r + k`` holds counter ``k`` of rule ``r`` (frames,
+bytes, policer drops). That is 96 event words and 96 rule words, and the other 64 words are never
+touched. Events do not go to the RAM directly. Each used word has a small pending count in flops,
+and a sweep merges the pending counts into the RAM.
+
+* Every event vector bit is registered once and counts into a 9-bit pending count. The top builds
+  the 112-bit vector from the ingress, lookup, queue and editor slices, with the classifier's
+  per-port drops at ``16p + 7``.
+* The rule hit and byte events from the lookup are registered once as well. A hit counts into the
+  rule's 8-bit frame count and, when policed, its 8-bit policer-drop count. A byte update adds its
+  length into the rule's 20-bit byte count through one shared adder, because at most one byte
+  update comes per cycle.
+* A sweep op takes two cycles. In the first the RAM reads the word, and the pending count is copied
+  into the op and restarted from the event of that cycle. In the second the RAM word plus the copy
+  is written back. The sweep walks the 192 used words in address order, one op per word.
+* A register read of a counter reads its RAM word between two sweep ops and copies the pending
+  count without changing it. The sum goes to ``rdata`` in the next cycle, while the next sweep op
+  already reads the RAM. No merge is in flight when a read starts, so the RAM word and the pending
+  count always belong together. The read waits at most for the end of a sweep op and answers 3 or
+  4 cycles after acceptance, one or two cycles later than other reads.
+* The RAM is not reset. The first pass after reset writes every used word with its pending count,
+  one word per cycle and without a read. A register read in that pass adds the RAM word only when
+  the pass has already written it.
+* Unused event indices are answered 0 by the read decode in ``crs_csr`` without a RAM read.
+
+The sweep order is fixed. Up to 96 event lines can pulse in every cycle while the RAM completes one
+merge every two cycles, so no priority order keeps up with the sum of the events, and the bound has
+to come from the period in which every word is visited. A fixed order gives that period with no
+comparators. The pending widths follow from the worst case below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Worst case
+   * - register reads between two sweep ops
+     - 1, and at least two sweep ops between two reads, because the next read reaches the counters
+       at the earliest four cycles after the previous one read the RAM, when the second sweep op
+       since then is in its write cycle
+   * - cycles between two merges of one word by the sweep
+     - 480 (192 sweep ops of two cycles and 96 read cycles)
+   * - first pass after reset
+     - 256 cycles (192 writes and at most 64 read cycles)
+   * - cycles from a word's write in the first pass to its first merge
+     - 484. For the word at step ``j`` that is the other ``191 - j`` writes with one read cycle per
+       three writes, then ``j + 1`` sweep ops with one read cycle per two ops, at most 482
+   * - events of one line between merges
+     - 484, one per cycle, in a 9-bit count (511)
+   * - rule hits or policer drops between merges
+     - 242, one every other cycle, in an 8-bit count (255)
+   * - rule bytes between merges
+     - 242 frames of at most 4,095 bytes (the width of the length field), 990,990, in a 20-bit
+       count (1,048,575)
+
+The checker ``crs_csr_counters_checker`` keeps its own unbounded count of every word's events since
+its last merge. It asserts that the count taken by a sweep op or added by a register read equals
+it, that it never passes the word's capacity, that no word waits more than 484 cycles, that the
+first pass ends within 256 cycles, and the two facts the bound rests on: rule hits and byte updates
+never come in consecutive cycles, and register reads of the RAM are at least four cycles apart. The
+unit bench (``dv/unit/counters``) drives every event line in every cycle with back-to-back
+register reads and checks every read against its own counts.
 
 Interrupts
 ~~~~~~~~~~
@@ -579,6 +629,9 @@ Memories
    * - page links, frame links
      - 4 x 256 x 8 each
      - one fakeram7_256x32 each per output
+   * - event and rule counters
+     - 256 x 32, 192 words used
+     - one fakeram7_256x32
    * - ingress buffers, free page maps
      - flops
      -

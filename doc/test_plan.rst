@@ -10,7 +10,9 @@ input mux and the supervision receivers share a unit testbench (``crs_sup_tb``),
 frame byte against the frame format of the specification and every round start against the ticks.
 The lookup engine has a unit testbench (``crs_lookup_tb``) for the supervision op, the table reads
 and the proxy walk, which the top level reaches only through units built beside it. It computes
-table slots with its own copy of the specification's hash. Every bench runs from random
+table slots with its own copy of the specification's hash. The counters of the register block have
+a unit testbench (``crs_counters_tb``) that pulses event lines and rule events at the highest rate
+the interfaces allow and checks every counter read against its own event counts. Every bench runs from random
 initial state with all bound checkers on, and tshark checks every output pcap.
 
 Expected values come from the reference model, the ring model or the specification, never from the
@@ -98,6 +100,9 @@ Features and their tests
    * - classifier (Classifier, Rule counters)
      - ``top cls_fields``, ``top cls_priority``, ``top cls_actions``, ``top cls_commit_traffic``,
        ``top cls_random``, ``top cls_registers``
+   * - counters at the highest event rate, reads in the first cycles after reset, byte counter wrap
+       (Counters, Rule counters, Requests that meet)
+     - ``counters stress``, ``counters reset``, ``counters wrap``
    * - policers (Policers)
      - ``top cls_policer``, ``top cls_actions``, ``top cls_registers``, ``top cls_random_police``
    * - requests that meet, reset inside the init walk, a whole buffer taken, full express queues
@@ -364,6 +369,13 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_table_write_while_busy``
      - ``crs_csr_checker``
      - ``TBL_CMD`` is written while a table read is busy
+   * - ``c_read_written_in_init``, ``c_read_unwritten_in_init``
+     - ``crs_csr_counters_checker``
+     - a counter read in the first pass after reset finds its RAM word written, and not yet written
+   * - ``c_take_with_event``, ``c_bytes_take_with_update``
+     - ``crs_csr_counters_checker``
+     - a pending count is taken in a cycle with an event of its own, on an event line and on a rule's
+       bytes
    * - ``c_host_pause_in_frame``
      - ``crs_redbox_cover``
      - the host input has paused 1,000 cycles inside a frame while an output sends (review case 2)
