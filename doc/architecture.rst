@@ -141,7 +141,10 @@ interlink frame and confirmed or removed by that frame's end op.
 An issue slot in which no op is granted still counts as an issue, so ops and these idle slots keep
 one parity and the history sees at most one request every other cycle. Each idle slot goes to the
 history as a ``CRS_HOPK_NONE`` request and to the node and proxy tables as a relocation slot. Both
-tables have an 8-entry stash in flops that every lookup searches beside the ways. An insert takes a
+tables have an 8-entry stash in flops that every lookup searches beside the ways. A stash entry
+is written only by an op that puts an entry there and by a relocation swap, so the MAC and data of
+each entry sit behind a clock gate of their own (``crs_clock_gate``) that opens only for those
+writes, and the flops need no hold mux. The walk's hold of MACs is gated the same way. An insert takes a
 free or stale candidate first (lowest way first), then a stash entry, and is refused only when both
 are full. A relocation moves one stash entry per idle slot into a free or stale candidate, or swaps
 it with the live entry of one candidate way, which then waits in the stash. That is one cuckoo step
@@ -173,11 +176,36 @@ entry over twice or not at all. Learning, confirmation, removal and the sweep go
 entry they change during the walk may or may not be handed over.
 
 A proxy handed over early in a walk can age out, lose its slot to another MAC and be learned again
-into a row the walk has not reached, or into the stash. To avoid handing it over twice, the proxy
-table keeps one skip flop per slot (1,024 for the ways and 8 for the stash). An insert sets the flop
-of the slot it writes, relocation carries it with the entry, and the walk leaves flagged slots out.
-Every flop is cleared when a walk starts, so a proxy learned during a walk is first handed over in
-the next one. The node table is never walked and has no skip flops.
+into a row the walk has not reached, or into the stash. To avoid handing it over twice, each proxy
+entry carries a walk mark in the table RAM (a set bit and the parity of the walk during which the
+entry was learned), and the walk leaves out entries marked with its own parity. The marks follow
+these rules:
+
+* An insert while a walk runs stores the mark set, with the walk's parity. An insert outside a walk
+  stores it clear.
+* Every other write (refresh, confirmation, relocation, a swap into the stash) keeps a set mark
+  only while its parity is that of the latest walk, and stores it clear otherwise.
+* A walk start clears the stash marks, through one valid bit per stash entry, and the mark held
+  for the provisional proxy, so a confirmation after the next walk start stores it clear.
+* Before the walk takes a row, it clears every set mark of the previous walk's parity in that row.
+  It posts one clear per read through the write buffer, in the cycle after the read and only when
+  no op posts in that cycle, and reads the row again until no such mark is left.
+
+A one-bit parity aliases two walks later, so a mark must not outlive the walk after the one that
+set it. A mark of walk n is written only while walk n is the latest walk. When walk n + 1 starts,
+every such mark sits in a way entry, in the write buffer, or in an op between its read and its
+write. Ops drop it when they write, and the stash and the provisional record lose it at the start.
+Walk n + 1 reads every row, relocation writes only rows it has not reached, and a row is taken only
+once it is clean, so no mark of walk n is left in a row behind the walk. Any later write into such
+a row stores a mark of walk n + 1 or none. Hence no mark of walk n is left when walk n + 2 starts.
+
+The clear is ordered after every write its read saw and before every later write, so it never
+undoes an update, and an op that read the entry before the clear drops the old mark itself. A row
+with marks costs one more read per mark, and marks occur only on entries learned during the
+previous walk. The unit test ``walk_marks`` runs six walks with a proxy relearned into a way, one
+relearned into the stash and one confirmed two walks after its insert, and checks that every walk
+from the second on hands over each confirmed proxy exactly once. The node table is never walked
+and has no marks.
 
 .. list-table::
    :header-rows: 1

@@ -55,7 +55,8 @@ Features and their tests
        ``top table_window``
    * - proxy walk for supervision rounds (Supervision, Sending)
      - ``lookup proxy_walk``, ``lookup walk_relearn`` (a proxy that ages out and is learned again
-       during a walk is handed over once)
+       during a walk is handed over once), ``lookup walk_marks`` (six walks after relearning into
+       a way and into the stash and a confirmation two walks late, each proxy once per walk)
    * - host supervision frames to A and B only (Host frames)
      - ``lookup host_sup``
    * - egress queues (Egress queues)

@@ -9,7 +9,8 @@ module crs_hash_table #(
     parameter STASH_W   = 3,
     parameter BUF_DEPTH = 4,
     parameter BUF_CNT_W = 3,
-    parameter WALK      = 0     // proxy walk in use
+    parameter WALK      = 0,    // proxy walk in use
+    parameter MARK_AT   = 0     // walk mark in the data, with WALK
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -35,7 +36,7 @@ module crs_hash_table #(
     input wire [STASH-1:0] stash_keep,
     input wire [`CRS_WAYS*`CRS_STAMP_W-1:0] way_age,  // ticks since the candidate was last seen
     input wire [STASH*`CRS_STAMP_W-1:0] stash_age,
-    input wire peek_stash,  // slot shown on peek_entry in the result cycle
+    input wire peek_stash,  // slot shown on peek_entry in the result cycle of a direct read
     input wire [1:0] peek_way,
     input wire [STASH_W-1:0] peek_index,
     output wire [48+DATA_W:0] peek_entry,  // live bit, MAC, data
@@ -48,7 +49,6 @@ module crs_hash_table #(
     input  wire               wr_live,
     input  wire [       47:0] wr_mac,
     input  wire [ DATA_W-1:0] wr_data,
-    input  wire               wr_new,    // the write creates a new entry
     output wire               wr_room,   // two or more buffer entries free
 
     input  wire relocate_slot,  // issue slot that no op takes
@@ -59,7 +59,9 @@ module crs_hash_table #(
     output wire        walk_valid,
     output wire [47:0] walk_mac,
     input  wire        walk_ready,
-    output wire        walk_done
+    output wire        walk_done,
+    output wire        walk_begin,  // a walk starts in this cycle
+    output wire [ 1:0] walk_mark    // mark for an entry learned in this cycle
 );
 
   localparam WAYS = `CRS_WAYS;
@@ -90,16 +92,11 @@ module crs_hash_table #(
   assign init_done = !init_busy_reg;
 
   // STASH
-  reg [ STASH-1:0] stash_live_reg;
-  reg [      47:0] stash_mac_reg  [0:STASH-1];
-  reg [DATA_W-1:0] stash_data_reg [0:STASH-1];
+  // MACs and data are held in the stash rows at the end of the file.
+  reg  [   STASH-1:0] stash_live_reg;
+  wire [STASH*48-1:0] stash_macs;
 
   genvar s;
-  generate
-    for (s = 0; s < STASH; s = s + 1) begin : g_stash_data
-      assign stash_data[s*DATA_W+:DATA_W] = stash_data_reg[s];
-    end
-  endgenerate
 
   // RELOCATION START
   // A relocation runs like an op issued in the free slot: ways read one cycle
@@ -140,7 +137,7 @@ module crs_hash_table #(
   always @(posedge clk) begin
     if (move_start) begin
       move_index_reg <= move_pick;
-      move_mac_reg   <= stash_mac_reg[move_pick];
+      move_mac_reg   <= stash_macs[move_pick*48+:48];
     end
   end
 
@@ -161,16 +158,19 @@ module crs_hash_table #(
   reg rd_move_reg;
   reg rd_walk_reg;
   reg rd_sweep_reg;
+  reg rd_direct_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_move_reg  <= 1'b0;
-      rd_walk_reg  <= 1'b0;
-      rd_sweep_reg <= 1'b0;
+      rd_move_reg   <= 1'b0;
+      rd_walk_reg   <= 1'b0;
+      rd_sweep_reg  <= 1'b0;
+      rd_direct_reg <= 1'b0;
     end else begin
-      rd_move_reg  <= move_read_reg;
-      rd_walk_reg  <= walk_read;
-      rd_sweep_reg <= sweep_read;
+      rd_move_reg   <= move_read_reg;
+      rd_walk_reg   <= walk_read;
+      rd_sweep_reg  <= sweep_read;
+      rd_direct_reg <= direct;
     end
   end
 
@@ -295,7 +295,7 @@ module crs_hash_table #(
 
   generate
     for (s = 0; s < STASH; s = s + 1) begin : g_stash
-      assign stash_same[s]  = stash_live_reg[s] && (stash_mac_reg[s] == rd_mac_reg);
+      assign stash_same[s]  = stash_live_reg[s] && (stash_macs[s*48+:48] == rd_mac_reg);
       assign stash_hit[s]   = stash_same[s] && stash_fresh[s];
       assign stash_stale[s] = stash_live_reg[s] && !stash_fresh[s] && !stash_keep[s];
       assign stash_free[s]  = !stash_live_reg[s] || stash_stale[s];
@@ -333,19 +333,26 @@ module crs_hash_table #(
   wire way_any_hit = |way_hit;
   wire way_any_free = |way_free;
 
-  assign res_hit = way_any_hit || (|stash_hit);
-  assign res_free = way_any_free || (|stash_free);
+  assign res_hit   = way_any_hit || (|stash_hit);
+  assign res_free  = way_any_free || (|stash_free);
   assign res_stash = res_hit ? !way_any_hit : !way_any_free;
-  assign res_way = way_any_hit ? hit_way : free_way;
-  assign res_row = rd_row_reg[res_way];
+  assign res_way   = way_any_hit ? hit_way : free_way;
+  assign res_row   = rd_row_reg[res_way];
   assign res_index = res_hit ? hit_index : free_index;
-  assign res_data = res_stash ? stash_data_reg[res_index] : merged[res_way][DATA_W-1:0];
   assign res_reuse = res_stash ? stash_live_reg[res_index] : way_live[res_way];
 
   // SLOT READ
-  assign peek_entry = peek_stash ?
-      {stash_live_reg[peek_index], stash_mac_reg[peek_index], stash_data_reg[peek_index]} :
-      merged[peek_way];
+  // A slot read has its result cycle to itself, so it shares the entry select
+  // with the lookup result.
+  wire pick_stash = rd_direct_reg ? peek_stash : res_stash;
+  wire [WAY_W-1:0] pick_way = rd_direct_reg ? peek_way : res_way;
+  wire [STASH_W-1:0] pick_index = rd_direct_reg ? peek_index : res_index;
+  wire [ENTRY_W-1:0] picked = pick_stash ? {
+    stash_live_reg[pick_index], stash_macs[pick_index*48+:48], stash_data[pick_index*DATA_W+:DATA_W]
+  } : merged[pick_way];
+
+  assign res_data   = picked[DATA_W-1:0];
+  assign peek_entry = picked;
 
   // RELOCATION
   // The entry goes to a free or stale candidate if there is one. Otherwise it
@@ -356,7 +363,7 @@ module crs_hash_table #(
   localparam STAMP_W = `CRS_STAMP_W;
   reg [WAY_W-1:0] swap_way_reg;
   wire             move_alive = rd_move_reg && movable[move_index_reg]
-      && (stash_mac_reg[move_index_reg] == rd_mac_reg);
+      && (stash_macs[move_index_reg*48+:48] == rd_mac_reg);
   wire swap_older = way_age[swap_way_reg*STAMP_W+:STAMP_W] >
       stash_age[move_index_reg*STAMP_W+:STAMP_W];
   wire move_swap = !way_any_free && !way_keep[swap_way_reg] && swap_older;
@@ -403,44 +410,144 @@ module crs_hash_table #(
 
   assign live_drop = move_drop || sweep_kill || stash_kill;
 
+  // WALK MARKS
+  // An entry learned during a walk carries a mark (set bit and walk parity),
+  // and the walk leaves out entries marked with its own parity. The parity
+  // aliases two walks later, so a write keeps a mark only while it names the
+  // latest walk, a walk start clears the stash marks, and the walk clears the
+  // previous walk's marks in a row before it takes the row.
+  localparam M_SET = MARK_AT + 1;
+  localparam M_PARITY = MARK_AT;
+
+  wire                 walk_begin_now = (WALK != 0) && !walk_busy_reg && walk_start;
+  wire    [ STASH-1:0] stash_set;  // stash mark still valid
+  wire    [DATA_W-1:0] wr_data_kept;
+  wire    [DATA_W-1:0] move_data_kept;
+  wire    [DATA_W-1:0] swap_data_kept;
+  wire    [  WAYS-1:0] walk_skip;  // learned during this walk
+  wire    [  WAYS-1:0] walk_old;  // mark of the previous walk
+  wire    [ STASH-1:0] walk_stash_skip;
+  reg     [ WAY_W-1:0] old_way;
+  integer              old_index;
+
+  function [DATA_W-1:0] mark_kept;
+    input [DATA_W-1:0] data;
+    input parity;
+    begin
+      mark_kept = data;
+      if (data[M_PARITY] != parity) mark_kept[M_SET] = 1'b0;
+    end
+  endfunction
+
+  generate
+    if (WALK != 0) begin : g_mark
+      reg             parity_reg;
+      reg [STASH-1:0] stash_set_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) parity_reg <= 1'b0;
+        else if (walk_begin_now) parity_reg <= !parity_reg;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || walk_begin_now) begin
+          stash_set_reg <= {STASH{1'b0}};
+        end else begin
+          if (wr_valid && wr_stash) stash_set_reg[wr_index] <= 1'b1;
+          if (move && !way_any_free) stash_set_reg[move_index_reg] <= 1'b1;
+        end
+      end
+
+      assign stash_set = stash_set_reg;
+      assign wr_data_kept = mark_kept(wr_data, parity_reg);
+      assign move_data_kept = mark_kept(stash_data[move_index_reg*DATA_W+:DATA_W], parity_reg);
+      assign swap_data_kept = mark_kept(merged[swap_way_reg][DATA_W-1:0], parity_reg);
+      assign walk_mark = {walk_busy_reg, parity_reg};
+
+      for (w = 0; w < WAYS; w = w + 1) begin : g_way_mark
+        wire marked = merged[w][M_SET];
+        wire same = merged[w][M_PARITY] == parity_reg;
+        assign walk_skip[w] = marked && same;
+        assign walk_old[w]  = way_live[w] && marked && !same;
+      end
+
+      for (s = 0; s < STASH; s = s + 1) begin : g_stash_mark
+        assign walk_stash_skip[s] = stash_data[s*DATA_W+M_SET] &&
+            (stash_data[s*DATA_W+M_PARITY] == parity_reg);
+      end
+    end else begin : g_no_mark
+      assign stash_set = {STASH{1'b0}};
+      assign wr_data_kept = wr_data;
+      assign move_data_kept = stash_data[move_index_reg*DATA_W+:DATA_W];
+      assign swap_data_kept = merged[swap_way_reg][DATA_W-1:0];
+      assign walk_mark = 2'b00;
+      assign walk_skip = {WAYS{1'b0}};
+      assign walk_old = {WAYS{1'b0}};
+      assign walk_stash_skip = {STASH{1'b0}};
+    end
+  endgenerate
+
+  always @(*) begin
+    old_way = {WAY_W{1'b0}};
+    for (old_index = WAYS - 1; old_index >= 0; old_index = old_index - 1) begin
+      if (walk_old[old_index]) old_way = old_index[WAY_W-1:0];
+    end
+  end
+
+  // An op write takes the post in the same cycle, and the walk reads the row
+  // again either way.
+  wire walk_clear = rd_walk_reg && (|walk_old) && !(wr_valid && !wr_stash) &&
+      (buf_count_reg <= BACKGROUND_LIMIT);
+  reg [ENTRY_W-1:0] walk_clear_entry;
+
+  always @(*) begin
+    walk_clear_entry = merged[old_way];
+    walk_clear_entry[M_SET] = 1'b0;
+  end
+
+  assign walk_begin = walk_begin_now;
+
   // POSTED WAY WRITES
   always @(*) begin
     post_valid = 1'b0;
     post_way   = wr_way;
     post_row   = wr_row;
-    post_entry = {wr_live, wr_mac, wr_data};
+    post_entry = {wr_live, wr_mac, wr_data_kept};
     if (wr_valid && !wr_stash) begin
       post_valid = 1'b1;
     end else if (move) begin
       post_valid = 1'b1;
       post_way   = move_way;
       post_row   = rd_row_reg[move_way];
-      post_entry = {1'b1, stash_mac_reg[move_index_reg], stash_data_reg[move_index_reg]};
+      post_entry = {1'b1, stash_macs[move_index_reg*48+:48], move_data_kept};
     end else if (sweep_kill) begin
       post_valid = 1'b1;
       post_way   = stale_way;
       post_row   = rd_row_reg[stale_way];
       post_entry = {ENTRY_W{1'b0}};
+    end else if (walk_clear) begin
+      post_valid = 1'b1;
+      post_way   = old_way;
+      post_row   = rd_row_reg[old_way];
+      post_entry = walk_clear_entry;
     end
   end
 
   // WALK
   // A walk reads the rows in turn and hands over the entries of each row that
-  // are live, fresh and not pinned, then those of the stash. While it runs, a
-  // relocation may only write a row the walk has not reached. An entry moved
-  // into a row already passed, or swapped out of one into the stash, would be
-  // handed over twice or not at all.
+  // are live, fresh, not pinned and not learned during the walk, then those of
+  // the stash. A row that still holds a mark of the previous walk is read again
+  // until the clears are through. While the walk runs, a relocation may only
+  // write a row the walk has not reached. An entry moved into a row already
+  // passed, or swapped out of one into the stash, would be handed over twice or
+  // not at all.
   reg                   walk_stash_reg;  // rows done, stash next
   reg                   walk_last_reg;  // stash taken, done when the hold empties
   reg                   walk_done_reg;
   reg     [  STASH-1:0] walk_hold_reg;
-  reg     [       47:0] walk_mac_reg                                              [0:STASH-1];
   reg     [  STASH-1:0] walk_first;
   reg     [STASH_W-1:0] walk_index;
   integer               hold_index;
-
-  wire    [   WAYS-1:0] walk_skip;
-  wire    [  STASH-1:0] walk_stash_skip;
 
   assign walk_want  = walk_busy_reg && !walk_stash_reg && !(|walk_hold_reg) && !rd_walk_reg;
   assign walk_ahead = !walk_busy_reg || (!walk_stash_reg && (rd_row_reg[move_way] > walk_row_reg));
@@ -454,6 +561,7 @@ module crs_hash_table #(
     walk_first[walk_index] = |walk_hold_reg;
   end
 
+  wire walk_row_take = rd_walk_reg && !(|walk_old);
   wire walk_take = walk_stash_reg && !walk_last_reg && !(|walk_hold_reg);
   wire walk_end = walk_last_reg && !(|walk_hold_reg);
 
@@ -468,7 +576,7 @@ module crs_hash_table #(
     end else begin
       walk_done_reg <= walk_busy_reg && walk_end;
       if (!walk_busy_reg) begin
-        walk_busy_reg  <= walk_start;
+        walk_busy_reg  <= walk_begin_now;
         walk_stash_reg <= 1'b0;
         walk_last_reg  <= 1'b0;
         walk_row_reg   <= {ROW_W{1'b0}};
@@ -476,7 +584,7 @@ module crs_hash_table #(
         walk_busy_reg <= 1'b0;
       end
       if (walk_valid && walk_ready) walk_hold_reg <= walk_hold_reg & ~walk_first;
-      if (rd_walk_reg) begin
+      if (walk_row_take) begin
         walk_hold_reg <= {{(STASH - WAYS) {1'b0}}, way_live & way_fresh & ~way_keep & ~walk_skip};
         walk_row_reg  <= walk_row_reg + 1'b1;
         if (walk_row_reg == LAST_ROW) walk_stash_reg <= 1'b1;
@@ -488,63 +596,47 @@ module crs_hash_table #(
     end
   end
 
-  always @(posedge clk) begin : b_walk_macs
-    integer k;
-    for (k = 0; k < STASH; k = k + 1) begin
-      if (rd_walk_reg && (k < WAYS)) walk_mac_reg[k] <= merged[k%WAYS][DATA_W+:48];
-      if (walk_take) walk_mac_reg[k] <= stash_mac_reg[k];
-    end
-  end
-
-  // WALK SKIP
-  // A slot that takes a new entry while a walk runs is left out of that walk. A proxy handed
-  // over early in the walk can age out and be learned again into a row the walk has not
-  // reached, or into the stash, and would otherwise be handed over a second time. The marks
-  // move with relocation and are all cleared when the next walk starts.
+  // WALK HOLD
+  // The hold loads once per row and once for the stash, so its MACs sit behind
+  // clock gates, one for the way entries and one for the rest.
   generate
-    if (WALK) begin : g_skip
-      reg [STASH-1:0] skip_stash_reg;
-      wire skip_clear = !walk_busy_reg && walk_start;
-      wire skip_post = wr_valid && wr_new && !wr_stash;
-      wire skip_stash_post = wr_valid && wr_new && wr_stash;
-      wire move_mark = skip_stash_reg[move_index_reg];
-      wire [WAYS-1:0] row_mark;
+    if (WALK != 0) begin : g_hold
+      wire                          way_clk;
+      wire                          rest_clk;
+      reg     [        WAYS*48-1:0] way_macs_reg;
+      reg     [(STASH-WAYS)*48-1:0] rest_macs_reg;
+      wire    [       STASH*48-1:0] hold_macs = {rest_macs_reg, way_macs_reg};
+      integer                       k;
 
-      for (w = 0; w < WAYS; w = w + 1) begin : g_way_skip
-        reg [ROWS-1:0] skip_reg;
+      crs_clock_gate u_way_gate (
+          .clk      (clk),
+          .enable   (walk_row_take || walk_take),
+          .gated_clk(way_clk)
+      );
 
-        always @(posedge clk) begin
-          if (!rst_n || skip_clear) begin
-            skip_reg <= {ROWS{1'b0}};
-          end else begin
-            if (skip_post && (wr_way == w)) skip_reg[wr_row] <= 1'b1;
-            if (move && (move_way == w)) skip_reg[rd_row_reg[w]] <= move_mark;
-          end
-        end
+      crs_clock_gate u_rest_gate (
+          .clk      (clk),
+          .enable   (walk_take),
+          .gated_clk(rest_clk)
+      );
 
-        assign row_mark[w]  = skip_reg[rd_row_reg[w]];
-        assign walk_skip[w] = row_mark[w];
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n || skip_clear) begin
-          skip_stash_reg <= {STASH{1'b0}};
-        end else begin
-          if (skip_stash_post) skip_stash_reg[wr_index] <= 1'b1;
-          if (move && !way_any_free) skip_stash_reg[move_index_reg] <= row_mark[swap_way_reg];
+      always @(posedge way_clk) begin
+        for (k = 0; k < WAYS; k = k + 1) begin
+          way_macs_reg[k*48+:48] <= walk_take ? stash_macs[k*48+:48] : merged[k][DATA_W+:48];
         end
       end
 
-      assign walk_stash_skip = skip_stash_reg;
-    end else begin : g_no_skip
-      wire unused_new = wr_new;
-      assign walk_skip = {WAYS{1'b0}};
-      assign walk_stash_skip = {STASH{1'b0}};
+      always @(posedge rest_clk) begin
+        rest_macs_reg <= stash_macs[STASH*48-1:WAYS*48];
+      end
+
+      assign walk_mac = hold_macs[walk_index*48+:48];
+    end else begin : g_no_hold
+      assign walk_mac = 48'd0;
     end
   endgenerate
 
   assign walk_valid = |walk_hold_reg;
-  assign walk_mac   = walk_mac_reg[walk_index];
   assign walk_done  = walk_done_reg;
 
   // STASH WRITES
@@ -558,15 +650,41 @@ module crs_hash_table #(
     end
   end
 
-  always @(posedge clk) begin
-    if (wr_valid && wr_stash) begin
-      stash_mac_reg[wr_index]  <= wr_mac;
-      stash_data_reg[wr_index] <= wr_data;
+  // STASH ROWS
+  // A stash entry loads rarely, so its MAC and data sit behind a clock gate of
+  // their own and take the new value with no hold mux. A swap wins over an op
+  // write to the same entry.
+  wire stash_op_write = wr_valid && wr_stash;
+  wire stash_swap = move && !way_any_free;
+
+  generate
+    for (s = 0; s < STASH; s = s + 1) begin : g_stash_row
+      wire              op_load = stash_op_write && (wr_index == s);
+      wire              swap_load = stash_swap && (move_index_reg == s);
+      wire              row_clk;
+      reg  [      47:0] mac_reg;
+      reg  [DATA_W-1:0] data_reg;
+      reg  [DATA_W-1:0] row_data;
+
+      crs_clock_gate u_gate (
+          .clk      (clk),
+          .enable   (op_load || swap_load),
+          .gated_clk(row_clk)
+      );
+
+      always @(posedge row_clk) begin
+        mac_reg  <= swap_load ? merged[swap_way_reg][DATA_W+:48] : wr_mac;
+        data_reg <= swap_load ? swap_data_kept : wr_data_kept;
+      end
+
+      always @(*) begin
+        row_data = data_reg;
+        if (WALK != 0) row_data[M_SET] = data_reg[M_SET] && stash_set[s];
+      end
+
+      assign stash_macs[s*48+:48] = mac_reg;
+      assign stash_data[s*DATA_W+:DATA_W] = row_data;
     end
-    if (move && !way_any_free) begin
-      stash_mac_reg[move_index_reg]  <= merged[swap_way_reg][DATA_W+:48];
-      stash_data_reg[move_index_reg] <= merged[swap_way_reg][DATA_W-1:0];
-    end
-  end
+  endgenerate
 
 endmodule

@@ -95,11 +95,13 @@ module crs_lookup_tables (
   localparam NODE_LIVE_W = 9;
   localparam [NODE_LIVE_W-1:0] NODE_LIMIT = `CRS_NODE_ENTRIES;
 
-  // Proxy entry data: sequence counter, last seen stamp, provisional flag
-  localparam PROXY_DATA_W = SEQ_W + STAMP_W + 1;
+  // Proxy entry data: sequence counter, last seen stamp, provisional flag, walk
+  // mark
+  localparam PROXY_DATA_W = SEQ_W + STAMP_W + 3;
   localparam P_COUNTER = 0;
   localparam P_STAMP = SEQ_W;
   localparam P_PROV = SEQ_W + STAMP_W;
+  localparam P_MARK = SEQ_W + STAMP_W + 1;
   localparam PROXY_ENTRY_W = 1 + 48 + PROXY_DATA_W;
   localparam PROXY_LIVE_W = 10;
   localparam [PROXY_LIVE_W-1:0] PROXY_LIMIT = `CRS_PROXY_ENTRIES;
@@ -137,19 +139,34 @@ module crs_lookup_tables (
     end
   end
 
-  always @(posedge clk) begin
-    if (sup_issue) begin
-      sup1_port_b_reg       <= sup_data[`CRS_SUP_PORT];
-      sup1_mac_reg          <= sup_data[`CRS_SUP_NODE];
-      sup1_redbox_reg       <= sup_data[`CRS_SUP_REDBOX];
-      sup1_redbox_valid_reg <= sup_data[`CRS_SUP_REDBOX_VALID];
-    end
-    if (sup2_valid_reg) begin
-      sup3_port_b_reg       <= sup1_port_b_reg;
-      sup3_mac_reg          <= sup1_mac_reg;
-      sup3_redbox_reg       <= sup1_redbox_valid_reg ? sup1_redbox_reg : 48'd0;
-      sup3_redbox_valid_reg <= sup1_redbox_valid_reg;
-    end
+  // Supervision ops are rare, so their registers load through clock gates.
+  wire sup1_clk;
+  wire sup3_clk;
+
+  crs_clock_gate u_sup1_gate (
+      .clk      (clk),
+      .enable   (sup_issue),
+      .gated_clk(sup1_clk)
+  );
+
+  crs_clock_gate u_sup3_gate (
+      .clk      (clk),
+      .enable   (sup2_valid_reg),
+      .gated_clk(sup3_clk)
+  );
+
+  always @(posedge sup1_clk) begin
+    sup1_port_b_reg       <= sup_data[`CRS_SUP_PORT];
+    sup1_mac_reg          <= sup_data[`CRS_SUP_NODE];
+    sup1_redbox_reg       <= sup_data[`CRS_SUP_REDBOX];
+    sup1_redbox_valid_reg <= sup_data[`CRS_SUP_REDBOX_VALID];
+  end
+
+  always @(posedge sup3_clk) begin
+    sup3_port_b_reg       <= sup1_port_b_reg;
+    sup3_mac_reg          <= sup1_mac_reg;
+    sup3_redbox_reg       <= sup1_redbox_valid_reg ? sup1_redbox_reg : 48'd0;
+    sup3_redbox_valid_reg <= sup1_redbox_valid_reg;
   end
 
   // TABLE READ PIPELINE
@@ -220,10 +237,10 @@ module crs_lookup_tables (
     end
   end
 
-  wire tbl1_node_read = tbl1_valid_reg && (tbl1_table_reg == `CRS_TBL_NODE) && !tbl1_stash_reg &&
-      !tbl1_empty_reg;
-  wire tbl1_proxy_read = tbl1_valid_reg && (tbl1_table_reg == `CRS_TBL_PROXY) && !tbl1_stash_reg &&
-      !tbl1_empty_reg;
+  // A stash slot reads the ways too, because the table shows a slot only in
+  // the result cycle of a direct read.
+  wire tbl1_node_read = tbl1_valid_reg && (tbl1_table_reg == `CRS_TBL_NODE) && !tbl1_empty_reg;
+  wire tbl1_proxy_read = tbl1_valid_reg && (tbl1_table_reg == `CRS_TBL_PROXY) && !tbl1_empty_reg;
 
   // READ SCHEDULE
   // Headers read the node table on DA, then ring headers on SA. Ring ends of
@@ -337,6 +354,8 @@ module crs_lookup_tables (
   wire                    node_walk_valid;
   wire [            47:0] node_walk_mac;
   wire                    node_walk_done;
+  wire                    node_walk_begin;
+  wire [             1:0] node_walk_mark;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                     upd_node_hit_reg;
   reg                     upd_node_free_reg;
@@ -389,7 +408,6 @@ module crs_lookup_tables (
       .wr_live(1'b1),
       .wr_mac(sup3_valid_reg ? sup3_mac_reg : upd_sa),
       .wr_data(node_wr_data),
-      .wr_new(1'b0),
       .wr_room(node_room),
       .relocate_slot(relocate_slot),
       .sweep_hold(sweep_hold),
@@ -398,7 +416,9 @@ module crs_lookup_tables (
       .walk_valid(node_walk_valid),
       .walk_mac(node_walk_mac),
       .walk_ready(1'b0),
-      .walk_done(node_walk_done)
+      .walk_done(node_walk_done),
+      .walk_begin(node_walk_begin),
+      .walk_mark(node_walk_mark)
   );
 
   // PROXY TABLE
@@ -414,7 +434,6 @@ module crs_lookup_tables (
   wire                     proxy_drop;
   reg                      proxy_wr_valid;
   reg                      proxy_wr_live;
-  reg                      proxy_wr_new;
   reg                      proxy_wr_stash;
   reg  [              1:0] proxy_wr_way;
   reg  [  PROXY_ROW_W-1:0] proxy_wr_row;
@@ -422,6 +441,8 @@ module crs_lookup_tables (
   reg  [             47:0] proxy_wr_mac;
   reg  [ PROXY_DATA_W-1:0] proxy_wr_data;
   wire [PROXY_ENTRY_W-1:0] proxy_peek;
+  wire                     proxy_walk_begin;
+  wire [              1:0] proxy_walk_mark;
   reg                      upd_proxy_hit_reg;
   reg                      upd_proxy_free_reg;
   reg                      upd_proxy_stash_reg;
@@ -437,7 +458,8 @@ module crs_lookup_tables (
       .DATA_W (PROXY_DATA_W),
       .STASH  (STASH),
       .STASH_W(STASH_W),
-      .WALK   (1)
+      .WALK   (1),
+      .MARK_AT(P_MARK)
   ) u_proxy_table (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -474,7 +496,6 @@ module crs_lookup_tables (
       .wr_live      (proxy_wr_live),
       .wr_mac       (proxy_wr_mac),
       .wr_data      (proxy_wr_data),
-      .wr_new       (proxy_wr_new),
       .wr_room      (proxy_room),
       .relocate_slot(relocate_slot),
       .sweep_hold   (sweep_hold),
@@ -483,7 +504,9 @@ module crs_lookup_tables (
       .walk_valid   (sup_proxy_valid),
       .walk_mac     (sup_proxy_mac),
       .walk_ready   (sup_proxy_ready),
-      .walk_done    (sup_walk_done)
+      .walk_done    (sup_walk_done),
+      .walk_begin   (proxy_walk_begin),
+      .walk_mark    (proxy_walk_mark)
   );
 
   assign init_done = node_init_done && proxy_init_done;
@@ -549,6 +572,8 @@ module crs_lookup_tables (
   reg [STASH_W-1:0] pend_index_reg;
   reg [47:0] pend_mac_reg;
   reg [PROXY_DATA_W-1:0] pend_data_reg;
+  reg pend_marked_reg;  // mark of the insert, cleared by a walk start
+  reg [PROXY_DATA_W-1:0] pend_data;
 
   wire proxy_learn = upd_valid && upd_header && upd_inter && upd_redbox_on;
   wire             proxy_insert = proxy_learn && !upd_proxy_hit_reg && upd_proxy_free_reg
@@ -560,9 +585,13 @@ module crs_lookup_tables (
   wire proxy_to_ring = upd_ring_on && !upd_reboot && !upd_da_own && !proxy_hit && upd_cls_ring;
 
   always @(*) begin
+    pend_data = pend_data_reg;
+    pend_data[P_MARK+1] = pend_marked_reg;
+  end
+
+  always @(*) begin
     proxy_wr_valid = 1'b0;
     proxy_wr_live  = 1'b1;
-    proxy_wr_new   = proxy_insert;
     proxy_wr_stash = upd_proxy_stash_reg;
     proxy_wr_way   = upd_proxy_way_reg;
     proxy_wr_row   = upd_proxy_row_reg;
@@ -574,6 +603,7 @@ module crs_lookup_tables (
       proxy_wr_data[P_COUNTER+:SEQ_W] = proxy_seq + {{(SEQ_W - 1) {1'b0}}, proxy_to_ring};
       proxy_wr_data[P_STAMP+:STAMP_W] = now;
       proxy_wr_data[P_PROV]           = !upd_proxy_hit_reg || upd_proxy_data_reg[P_PROV];
+      if (proxy_insert) proxy_wr_data[P_MARK+:2] = proxy_walk_mark;
     end else if (proxy_end) begin
       // A good end confirms the new proxy, a bad end takes it out again.
       proxy_wr_valid        = 1'b1;
@@ -583,20 +613,33 @@ module crs_lookup_tables (
       proxy_wr_row          = pend_row_reg;
       proxy_wr_index        = pend_index_reg;
       proxy_wr_mac          = pend_mac_reg;
-      proxy_wr_data         = pend_data_reg;
+      proxy_wr_data         = pend_data;
       proxy_wr_data[P_PROV] = 1'b0;
     end
   end
 
+  wire pend_clk;
+
+  crs_clock_gate u_pend_gate (
+      .clk      (clk),
+      .enable   (proxy_insert),
+      .gated_clk(pend_clk)
+  );
+
+  always @(posedge pend_clk) begin
+    pend_stash_reg <= proxy_wr_stash;
+    pend_way_reg   <= proxy_wr_way;
+    pend_row_reg   <= proxy_wr_row;
+    pend_index_reg <= proxy_wr_index;
+    pend_mac_reg   <= proxy_wr_mac;
+    pend_data_reg  <= proxy_wr_data;
+  end
+
+  // The confirmation may come after the next walk has started, so the mark
+  // of the insert must not outlive it.
   always @(posedge clk) begin
-    if (proxy_insert) begin
-      pend_stash_reg <= proxy_wr_stash;
-      pend_way_reg   <= proxy_wr_way;
-      pend_row_reg   <= proxy_wr_row;
-      pend_index_reg <= proxy_wr_index;
-      pend_mac_reg   <= proxy_wr_mac;
-      pend_data_reg  <= proxy_wr_data;
-    end
+    if (!rst_n || proxy_walk_begin) pend_marked_reg <= 1'b0;
+    else if (proxy_insert) pend_marked_reg <= proxy_wr_data[P_MARK+1];
   end
 
   // LIVE COUNTS
@@ -638,15 +681,27 @@ module crs_lookup_tables (
   // and the stash already hold every op issued before it, and formatted one
   // cycle later. A history read arrives on its own timing, never together
   // with a node or proxy read, because one read is in flight at a time.
-  always @(posedge clk) begin
-    if (tbl2_valid_reg) begin
-      tbl3_table_reg <= tbl2_table_reg;
-      tbl3_entry_reg <= {NODE_ENTRY_W{1'b0}};
-      if (!tbl2_empty_reg) begin
-        if (tbl2_table_reg == `CRS_TBL_NODE) tbl3_entry_reg <= node_peek;
-        else tbl3_entry_reg[PROXY_ENTRY_W-1:0] <= proxy_peek;
-      end
-    end
+  wire tbl3_clk;
+  wire window_clk;
+  wire window_load = hist_read_valid || tbl3_valid_reg;
+
+  crs_clock_gate u_tbl3_gate (
+      .clk      (clk),
+      .enable   (tbl2_valid_reg),
+      .gated_clk(tbl3_clk)
+  );
+
+  crs_clock_gate u_window_gate (
+      .clk      (clk),
+      .enable   (window_load),
+      .gated_clk(window_clk)
+  );
+
+  always @(posedge tbl3_clk) begin
+    tbl3_table_reg <= tbl2_table_reg;
+    if (tbl2_empty_reg) tbl3_entry_reg <= {NODE_ENTRY_W{1'b0}};
+    else if (tbl2_table_reg == `CRS_TBL_NODE) tbl3_entry_reg <= node_peek;
+    else tbl3_entry_reg <= {{(NODE_ENTRY_W - PROXY_ENTRY_W) {1'b0}}, proxy_peek};
   end
 
   wire [NODE_DATA_W-1:0] node_view = tbl3_entry_reg[NODE_DATA_W-1:0];
@@ -700,15 +755,13 @@ module crs_lookup_tables (
 
   always @(posedge clk) begin
     if (!rst_n) tbl_rsp_valid <= 1'b0;
-    else tbl_rsp_valid <= hist_read_valid || tbl3_valid_reg;
+    else tbl_rsp_valid <= window_load;
   end
 
-  always @(posedge clk) begin : b_window
+  always @(posedge window_clk) begin : b_window
     integer k;
-    if (hist_read_valid || tbl3_valid_reg) begin
-      for (k = 0; k < `CRS_TBL_WORDS; k = k + 1) begin
-        tbl_rsp_data[32*k+:32] <= word[k];
-      end
+    for (k = 0; k < `CRS_TBL_WORDS; k = k + 1) begin
+      tbl_rsp_data[32*k+:32] <= word[k];
     end
   end
 

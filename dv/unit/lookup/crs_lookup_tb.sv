@@ -595,6 +595,176 @@ module crs_lookup_tb;
              taker, seen.exists(taker) ? seen[taker] : 0);
   endtask
 
+  // WALK HELPERS
+  task automatic start_walk();
+    @(negedge clk);
+    sup_walk_start = 1'b1;
+    @(negedge clk);
+    sup_walk_start = 1'b0;
+  endtask
+
+  // Takes proxies with a random receiver until the walk that is running ends.
+  task automatic finish_walk(int done_before, ref int seen[logic [47:0]]);
+    longint start = cycle;
+    while (walk_done_count == done_before) begin
+      sup_proxy_ready = 1'($urandom_range(0, 1));
+      #1;
+      if (sup_proxy_valid && sup_proxy_ready) seen[sup_proxy_mac]++;
+      @(negedge clk);
+      if (cycle - start > 20000) fail("walk does not end");
+    end
+    sup_proxy_ready = 1'b0;
+  endtask
+
+  task automatic expect_walk(string what, int seen[logic [47:0]], logic [47:0] want[$]);
+    bit wanted[logic [47:0]];
+    foreach (want[i]) begin
+      wanted[want[i]] = 1'b1;
+      if (!seen.exists(want[i])) fail($sformatf("%s: proxy %012x not handed over", what, want[i]));
+    end
+    foreach (seen[m]) begin
+      if (!wanted.exists(m)) fail($sformatf("%s: %012x handed over, not a confirmed proxy", what, m));
+      if (seen[m] != 1) fail($sformatf("%s: %012x handed over %0d times", what, m, seen[m]));
+    end
+  endtask
+
+  // A proxy learned during a walk is marked with the walk's parity, which comes round again two
+  // walks later. Three proxies are handed over early in the first walk, age out and are learned
+  // again: one into a way row the walk has not reached, one into the stash behind four members of
+  // its set, and a third proxy's frame starts in the first walk and ends in the third. From the
+  // second walk on, five walks must each hand over every confirmed proxy exactly once.
+  task automatic test_walk_marks();
+    localparam int ROW_BITS = `CRS_PROXY_ROW_W;
+    localparam int STASH_SLOT = 4 * `CRS_PROXY_ROWS;
+    logic [47:0] basis[$];
+    logic [47:0] set[$];
+    logic [47:0] stable[$];
+    logic [47:0] mac;
+    logic [47:0] early;
+    logic [47:0] base;
+    logic [47:0] held;
+    logic [47:0] taker;
+    logic [47:0] late;
+    logic [31:0] words[WORDS];
+    int seen[logic [47:0]];
+    int done_before;
+    bit in_stash;
+    bit stop;
+
+    row_kernel(ROW_BITS, basis);
+    if (basis.size() < 4) fail("proxy hash kernel too small");
+    base = '0;
+    while (base == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (row_of(mac, 0, ROW_BITS) < 16) base = mac;
+    end
+    for (int n = 1; n <= 4; n++) set.push_back(kernel_mac(base, basis, n));
+    early = '0;
+    while (early == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (row_of(mac, 0, ROW_BITS) < 16 && row_of(mac, 0, ROW_BITS) != row_of(base, 0, ROW_BITS) &&
+          row_of(mac, 1, ROW_BITS) > 200 && row_of(mac, 1, ROW_BITS) != row_of(base, 1, ROW_BITS))
+        early = mac;
+    end
+    taker = '0;
+    while (taker == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (mac != early && row_of(mac, 0, ROW_BITS) == row_of(early, 0, ROW_BITS)) taker = mac;
+    end
+    held = '0;
+    while (held == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (row_of(mac, 0, ROW_BITS) >= 24 && row_of(mac, 0, ROW_BITS) < 100) held = mac;
+    end
+    late = '0;
+    while (late == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (row_of(mac, 0, ROW_BITS) > 200 && row_of(mac, 0, ROW_BITS) != row_of(base, 0, ROW_BITS))
+        late = mac;
+    end
+
+    frame(2, FAR_MAC, early, 16'd0, 16'h0800, 1'b0);
+    frame(2, FAR_MAC, base, 16'd0, 16'h0800, 1'b0);
+    frame(2, FAR_MAC, held, 16'd0, 16'h0800, 1'b0);
+    repeat (20) @(negedge clk);
+
+    // first walk, held at the third proxy
+    done_before = walk_done_count;
+    start_walk();
+    stop = 1'b0;
+    while (!stop) begin
+      sup_proxy_ready = 1'b1;
+      #1;
+      if (sup_proxy_valid && sup_proxy_mac == held) begin
+        sup_proxy_ready = 1'b0;
+        stop = 1'b1;
+      end else begin
+        if (sup_proxy_valid) seen[sup_proxy_mac]++;
+        @(negedge clk);
+        if (walk_done_count != done_before) fail("first walk ended before the held proxy");
+      end
+    end
+    if (!seen.exists(early) || !seen.exists(base)) fail("early proxies not handed over first");
+
+    // age every proxy, let the sweep remove them, then learn the set again
+    proxy_forget = 16'd2;
+    for (int n = 0; n < 3; n++) begin
+      @(negedge clk);
+      tick = 1'b1;
+      @(negedge clk);
+      tick = 1'b0;
+      repeat (20) @(negedge clk);
+    end
+    repeat (3000) @(negedge clk);
+    proxy_forget = 16'd30000;
+    frame(2, FAR_MAC, taker, 16'd0, 16'h0800, 1'b0);
+    frame(2, FAR_MAC, early, 16'd0, 16'h0800, 1'b0);
+    foreach (set[i]) frame(2, FAR_MAC, set[i], 16'd0, 16'h0800, 1'b0);
+    frame(2, FAR_MAC, base, 16'd0, 16'h0800, 1'b0);
+    send_op(2, make_op(0, FAR_MAC, late, 16'd0, 16'h0800, 1'b0));
+    repeat (20) @(negedge clk);
+    in_stash = 1'b0;
+    for (int slot = STASH_SLOT; slot < STASH_SLOT + 8; slot++) begin
+      read_slot(`CRS_TBL_PROXY, slot, words);
+      if (words[0] != 0 && {words[2][15:0], words[1]} == base) in_stash = 1'b1;
+    end
+    if (!in_stash) fail("relearned proxy did not go to the stash");
+
+    finish_walk(done_before, seen);
+    expect_walk("walk 1", seen, '{early, base, held});
+
+    stable = '{early, base, taker, set[0], set[1], set[2], set[3]};
+
+    // second walk, the late proxy still provisional
+    seen.delete();
+    done_before = walk_done_count;
+    start_walk();
+    finish_walk(done_before, seen);
+    expect_walk("walk 2", seen, stable);
+
+    // third walk, held at its first proxy while the late frame ends
+    seen.delete();
+    done_before = walk_done_count;
+    start_walk();
+    while (!sup_proxy_valid) begin
+      @(negedge clk);
+      if (walk_done_count != done_before) fail("third walk ended with no proxy");
+    end
+    send_op(2, make_op(1, FAR_MAC, late, 16'd0, 16'h0800, 1'b0));
+    repeat (20) @(negedge clk);
+    finish_walk(done_before, seen);
+    stable.push_back(late);
+    expect_walk("walk 3", seen, stable);
+
+    for (int n = 4; n <= 6; n++) begin
+      seen.delete();
+      done_before = walk_done_count;
+      start_walk();
+      finish_walk(done_before, seen);
+      expect_walk($sformatf("walk %0d", n), seen, stable);
+    end
+  endtask
+
   // Hundreds of random MACs fill the candidate slots of some, so the stash, relocation and the
   // write buffer all take part. Every slot is then read back, and each entry must show up exactly
   // once with the fields its ops gave it, wherever it was placed.
@@ -899,6 +1069,7 @@ module crs_lookup_tb;
       "dense":      test_dense();
       "stash_full": test_stash_full();
       "walk_relearn": test_walk_relearn();
+      "walk_marks": test_walk_marks();
       default:      fail("unknown test");
     endcase
     repeat (20) @(negedge clk);
