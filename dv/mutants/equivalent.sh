@@ -4,6 +4,8 @@
 # of the two sides, where they keep state in different shapes, or a k-induction proof on one of them,
 # for a mutant that only reachability hides. gold_module.v and gate_module.v hold the two sides with
 # gold_ and gate_ before the module name, for a miter that instantiates both and reads their registers.
+# shell.v holds the mutated module's ports with no body, for a proof of the logic around it that takes
+# the module's outputs as free values.
 set -u
 id=$1
 table=dv/mutants/mutants.tsv
@@ -16,7 +18,7 @@ compgen -G "$configs/*.[es][qb]y" >/dev/null || { echo "FAIL no eqy or sby confi
 dir=build/mutants/eqy_$id
 rm -rf "$dir"
 mkdir -p "$dir"
-cp rtl/crs_defs.vh rtl/*.v "$configs"/* "$dir/"
+cp rtl/crs_defs.vh rtl/*.v rtl/macros/ICGx1_ASAP7_75t_R.v "$configs"/* "$dir/"
 cp "$file" "$dir/gold.v"
 if ! OLD=$old NEW=$new awk -v number="$line" '
   { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0; trimmed[NR] = text }
@@ -36,6 +38,7 @@ fi
 
 sed -E 's/^module ([A-Za-z0-9_]+)/module gold_\1/' "$dir/gold.v" >"$dir/gold_module.v"
 sed -E 's/^module ([A-Za-z0-9_]+)/module gate_\1/' "$dir/gate.v" >"$dir/gate_module.v"
+{ grep '^`include' "$dir/gold.v"; sed -n '/^module /,/^);/p' "$dir/gold.v"; echo endmodule; } >"$dir/shell.v"
 
 failed=0
 for config in "$dir"/*.eqy "$dir"/*.sby; do
@@ -43,7 +46,7 @@ for config in "$dir"/*.eqy "$dir"/*.sby; do
   name=$(basename "$config")
   tool=eqy
   [[ "$name" == *.sby ]] && tool=sby
-  if (cd "$dir" && timeout 600 "$tool" -f "$name" >"$name.log" 2>&1) && grep -q 'DONE (PASS' "$dir/$name.log"; then
+  if (cd "$dir" && timeout 1500 "$tool" -f "$name" >"$name.log" 2>&1) && grep -q 'DONE (PASS' "$dir/$name.log"; then
     echo "PASS $id $name"
   else
     echo "FAIL $id $name, see $dir/$name.log"

@@ -55,6 +55,8 @@ module table_miter (
   logic        walk_valid                                                        [2];
   logic [47:0] walk_mac                                                          [2];
   logic        walk_done                                                         [2];
+  logic        walk_begin                                                        [2];
+  logic [ 1:0] walk_mark                                                         [2];
 
   // The gate side sees another index whenever no stash write is asked for.
   wire  [ 1:0] gate_wr_index = (wr_valid && wr_stash) ? wr_index : wr_index_free;
@@ -109,7 +111,9 @@ module table_miter (
       .walk_valid   (walk_valid[0]),
       .walk_mac     (walk_mac[0]),
       .walk_ready   (walk_ready),
-      .walk_done    (walk_done[0])
+      .walk_done    (walk_done[0]),
+      .walk_begin   (walk_begin[0]),
+      .walk_mark    (walk_mark[0])
   );
 
   gate_crs_hash_table #(
@@ -162,7 +166,9 @@ module table_miter (
       .walk_valid   (walk_valid[1]),
       .walk_mac     (walk_mac[1]),
       .walk_ready   (walk_ready),
-      .walk_done    (walk_done[1])
+      .walk_done    (walk_done[1]),
+      .walk_begin   (walk_begin[1]),
+      .walk_mark    (walk_mark[1])
   );
 
   // SAME STATE
@@ -185,6 +191,7 @@ module table_miter (
         (u_gold.rd_move_reg == u_gate.rd_move_reg) &&
         (u_gold.rd_walk_reg == u_gate.rd_walk_reg) &&
         (u_gold.rd_sweep_reg == u_gate.rd_sweep_reg) &&
+        (u_gold.rd_direct_reg == u_gate.rd_direct_reg) &&
         (u_gold.rd_mac_reg == u_gate.rd_mac_reg) &&
         (u_gold.sweep_row_reg == u_gate.sweep_row_reg) &&
         (u_gold.walk_row_reg == u_gate.walk_row_reg) &&
@@ -194,12 +201,25 @@ module table_miter (
         (u_gold.walk_last_reg == u_gate.walk_last_reg) &&
         (u_gold.walk_done_reg == u_gate.walk_done_reg) &&
         (u_gold.walk_hold_reg == u_gate.walk_hold_reg);
-    stash_same = 1'b1;
-    for (int s = 0; s < STASH; s++) begin
-      stash_same = stash_same && (u_gold.stash_mac_reg[s] == u_gate.stash_mac_reg[s]) &&
-          (u_gold.stash_data_reg[s] == u_gate.stash_data_reg[s]) &&
-          (u_gold.walk_mac_reg[s] == u_gate.walk_mac_reg[s]);
-    end
+    // Stash rows and their clock gate latches, one line per entry because generate blocks take
+    // constant indices only.
+    stash_same =
+        (u_gold.g_stash_row[0].mac_reg == u_gate.g_stash_row[0].mac_reg) &&
+        (u_gold.g_stash_row[0].data_reg == u_gate.g_stash_row[0].data_reg) &&
+        (u_gold.g_stash_row[0].u_gate.u_cell.enable_latch ==
+         u_gate.g_stash_row[0].u_gate.u_cell.enable_latch) &&
+        (u_gold.g_stash_row[1].mac_reg == u_gate.g_stash_row[1].mac_reg) &&
+        (u_gold.g_stash_row[1].data_reg == u_gate.g_stash_row[1].data_reg) &&
+        (u_gold.g_stash_row[1].u_gate.u_cell.enable_latch ==
+         u_gate.g_stash_row[1].u_gate.u_cell.enable_latch) &&
+        (u_gold.g_stash_row[2].mac_reg == u_gate.g_stash_row[2].mac_reg) &&
+        (u_gold.g_stash_row[2].data_reg == u_gate.g_stash_row[2].data_reg) &&
+        (u_gold.g_stash_row[2].u_gate.u_cell.enable_latch ==
+         u_gate.g_stash_row[2].u_gate.u_cell.enable_latch) &&
+        (u_gold.g_stash_row[3].mac_reg == u_gate.g_stash_row[3].mac_reg) &&
+        (u_gold.g_stash_row[3].data_reg == u_gate.g_stash_row[3].data_reg) &&
+        (u_gold.g_stash_row[3].u_gate.u_cell.enable_latch ==
+         u_gate.g_stash_row[3].u_gate.u_cell.enable_latch);
     buffer_same = 1'b1;
     for (int b = 0; b < BUF_DEPTH; b++) begin
       buffer_same = buffer_same && (u_gold.buf_way_reg[b] == u_gate.buf_way_reg[b]) &&
@@ -257,6 +277,8 @@ module table_miter (
     assert (walk_valid[0] == walk_valid[1]);
     assert (walk_mac[0] == walk_mac[1]);
     assert (walk_done[0] == walk_done[1]);
+    assert (walk_begin[0] == walk_begin[1]);
+    assert (walk_mark[0] == walk_mark[1]);
   end
 
 endmodule
