@@ -126,7 +126,10 @@ the cycle after issue.
 
 A node or proxy table read addresses one way and row in stage 1 instead of the hashed rows, takes
 the merged entry in stage 2 (RAM, write buffer and stash) and formats the ten ``TBL_DATA`` words in
-stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A history read is handed to the
+stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
+way, because the table shows a slot through the select of its lookup result, and the RAM read
+then goes unused. The supervision op registers, the table window registers and the record of the
+provisional proxy load only for their own ops, so each bank sits behind a clock gate. A history read is handed to the
 history as a ``CRS_HOPK_NONE`` request with its read flag set, and its answer comes back five cycles
 after issue. Only one read is in flight, because the register slave holds ``TBL_CMD.busy`` until the
 answer.
