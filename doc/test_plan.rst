@@ -380,6 +380,10 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_node_move``, ``c_proxy_move``
      - ``crs_lookup_checker``
      - a relocation moves a node or proxy entry from the stash into a way
+   * - ``c_third_walk``, ``c_stash_step``
+     - ``crs_hash_table_checker``
+     - a third proxy walk starts, so a walk parity comes round again, and a walk hands over a proxy
+       from the stash
    * - ``c_walk_step``
      - ``crs_egress_queue_checker``
      - the reader steps through the page links of a frame it drops while pages are returned
