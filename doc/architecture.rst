@@ -207,8 +207,9 @@ undoes an update, and an op that read the entry before the clear drops the old m
 with marks costs one more read per mark, and marks occur only on entries learned during the
 previous walk. The unit test ``walk_marks`` runs six walks with a proxy relearned into a way, one
 relearned into the stash and one confirmed two walks after its insert, and checks that every walk
-from the second on hands over each confirmed proxy exactly once. The node table is never walked
-and has no marks.
+from the second on hands over each confirmed proxy exactly once. On every bench, the bound checker
+``crs_hash_table_checker`` asserts that no walk hands over a MAC twice. The node table is never
+walked and has no marks.
 
 .. list-table::
    :header-rows: 1
