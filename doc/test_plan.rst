@@ -57,7 +57,8 @@ Features and their tests
        ``top table_window``
    * - proxy walk for supervision rounds (Supervision, Sending)
      - ``lookup proxy_walk``, ``lookup walk_relearn`` (a proxy that ages out and is learned again
-       during a walk is handed over once)
+       during a walk is handed over once), ``lookup walk_marks`` (six walks after relearning into
+       a way and into the stash and a confirmation two walks late, each proxy once per walk)
    * - host supervision frames to A and B only (Host frames)
      - ``lookup host_sup``
    * - egress queues (Egress queues)
@@ -391,6 +392,10 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_node_move``, ``c_proxy_move``
      - ``crs_lookup_checker``
      - a relocation moves a node or proxy entry from the stash into a way
+   * - ``c_third_walk``, ``c_stash_step``
+     - ``crs_hash_table_checker``
+     - a third proxy walk starts, so a walk parity comes round again, and a walk hands over a proxy
+       from the stash
    * - ``c_walk_step``
      - ``crs_egress_queue_checker``
      - the reader steps through the page links of a frame it drops while pages are returned
