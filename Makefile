@@ -128,21 +128,34 @@ pnr: syn-copy
 	$(PYTHON) -c '$(PNR_CHECK)' $(SYN_DIR)/logs/asap7/$(TOP)/base
 
 # GATE-LEVEL CHECK
-# The routed netlist of a unit from `make pnr` runs in Icarus from X against its RTL. Only the
-# editor has a gate-level bench so far.
+# The routed netlist of a unit from `make pnr` runs in Icarus from X against its RTL. Every unit
+# with a bench in dv/gates runs, or only TOP when it is given on the command line. A unit whose
+# netlist is missing fails.
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
-GATE_NETLIST := $(SYN_DIR)/results/asap7/$(TOP)/base/6_final.v
+GATE_UNITS := $(patsubst dv/gates/%_gates_tb.sv,%,$(wildcard dv/gates/*_gates_tb.sv))
+ifeq ($(origin TOP),command line)
+GATE_UNITS := $(TOP)
+endif
 
 gates:
-	@test -f dv/gates/crs_gates_$(TOP:crs_egress_%=%)_tb.sv || { echo "FAIL no gate-level bench for $(TOP)"; exit 1; }
-	@test -f $(GATE_NETLIST) || { echo "FAIL $(GATE_NETLIST) is missing, run make pnr TOP=$(TOP) first"; exit 1; }
 	@mkdir -p build/gates
-	sed 's/^module $(TOP)\b/module $(TOP)_gates/' $(GATE_NETLIST) >build/gates/$(TOP)_gates.v
-	iverilog -g2012 -Irtl -o build/gates/$(TOP) -s crs_gates_$(TOP:crs_egress_%=%)_tb \
-	  dv/gates/crs_gates_$(TOP:crs_egress_%=%)_tb.sv rtl/$(TOP).v build/gates/$(TOP)_gates.v $(GATE_CELLS) \
-	  >build/gates/$(TOP).log 2>&1
-	vvp -n build/gates/$(TOP) | tee -a build/gates/$(TOP).log | tail -n 2
-	@tail -n 2 build/gates/$(TOP).log | grep -q '^TEST PASSED'
+	@failed=0; \
+	for unit in $(GATE_UNITS); do \
+	  bench=dv/gates/$${unit}_gates_tb.sv; \
+	  netlist=$(SYN_DIR)/results/asap7/$$unit/base/6_final.v; \
+	  log=build/gates/$$unit.log; \
+	  if [ ! -f $$bench ]; then echo "FAIL $$unit has no gate-level bench"; failed=1; continue; fi; \
+	  if [ ! -f $$netlist ]; then echo "FAIL $$unit: $$netlist is missing, run make pnr TOP=$$unit"; failed=1; continue; fi; \
+	  sed "s/^module $$unit\b/module $${unit}_gates/" $$netlist >build/gates/$${unit}_gates.v; \
+	  if iverilog -g2012 -Irtl -y rtl -y rtl/macros -Y .v -o build/gates/$$unit -s $${unit}_gates_tb \
+	       $$bench build/gates/$${unit}_gates.v $(GATE_CELLS) >$$log 2>&1 && \
+	     vvp -n build/gates/$$unit >>$$log 2>&1 && tail -n 2 $$log | grep -q '^TEST PASSED'; then \
+	    echo "PASS $$unit: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
+	  else \
+	    echo "FAIL $$unit, see $$log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 clean:
 	rm -rf build/test build/coverage build/elab build/mutants build/model build/formal build/syn build/gates

@@ -27,6 +27,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+# The egress queue's 2048x39 macros are 166.6 um tall. At 25% its square core is about 187 um wide,
+# which takes them with their halo.
+export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55

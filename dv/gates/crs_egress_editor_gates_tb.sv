@@ -2,7 +2,7 @@
 `timescale 1ns / 1ps
 `include "crs_defs.vh"
 
-module crs_gates_editor_tb;
+module crs_egress_editor_gates_tb;
 
   localparam integer FRAMES = 400;
   localparam integer RESET_CYCLES = 8;
