@@ -548,3 +548,31 @@ Every array over 4,096 bits goes through ``crs_ram_sp``, which tiles the ASAP7 f
 link RAMs are smaller and set ``FORCE_MACRO``, because 2,048 bits of flops with their read
 multiplexer take more area than one fakeram7_256x32 (8.36 x 42.0 um). The models in ``rtl/macros``
 are our own behavioral models of those macros for simulation.
+
+Layout
+------
+
+The whole block is too large for a layout on our machines, so ``make pnr`` routes one unit at a
+time (``TOP=crs_xbar RTL_LIST=rtl/crs_redbox.f`` and so on). Every unit runs from the same
+``syn/config.mk`` and ``syn/constraints.sdc``, and each is timed as it would sit in the block.
+
+* The ports are timed against a virtual clock ``io_clk`` of the same 3.0 ns period. Inputs have a
+  maximum delay of 900 ps and a minimum of 100 ps, and outputs 900 ps and 0 ps.
+* The flops of the neighbouring units hang on the same clock tree as the unit under layout, so they
+  launch and capture late by their own insertion delay. ``io_clk`` carries this as 50 ps of source
+  latency, which is below the fast-corner insertion of the smallest routed tree (57 ps in the
+  editor). Input hold is then pessimistic at both corners. Timed from the ideal clock edge
+  instead, 291 input-to-flop endpoints of the crossbar needed hold buffers, and clock tree
+  synthesis stopped at the resizer's buffer limit.
+* Both clocks carry 50 ps of uncertainty for setup and hold.
+* The core is square at 25% utilization, because the egress queue's fakeram7_2048x39 macros are
+  166.6 um tall and do not fit the core that 40% gives.
+
+Hold is repaired after clock tree synthesis and after global routing. ``make synth`` times the
+netlist with ideal clocks and data pins only, so its hold figure is a guide and the routed figure
+decides.
+
+``make gates`` runs each unit that has a bench in ``dv/gates`` on its routed netlist in Icarus,
+side by side with the RTL and from X. Control outputs must be known from the first cycle after
+reset and equal to the RTL's in every cycle, and data outputs must be equal wherever their valid is
+set. The fakeram7 macros of the netlist run on the models in ``rtl/macros``.

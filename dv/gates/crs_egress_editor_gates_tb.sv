@@ -8,31 +8,31 @@ module crs_egress_editor_gates_tb;
   localparam integer RESET_CYCLES = 8;
   localparam integer WATCHDOG = 200000;
 
-  reg                  clk = 1'b0;
-  reg                  rst_n = 1'b0;
-  reg  [          2:0] cfg_net_id = 3'd5;
-  reg                  s_valid = 1'b0;
-  reg  [`CRS_QW_W-1:0] s_data = {`CRS_QW_W{1'b0}};
-  reg                  m_tready = 1'b0;
+  reg                     clk = 1'b0;
+  reg                     rst_n = 1'b0;
+  reg     [          2:0] cfg_net_id = 3'd5;
+  reg                     s_valid = 1'b0;
+  reg     [`CRS_QW_W-1:0] s_data = {`CRS_QW_W{1'b0}};
+  reg                     m_tready = 1'b0;
 
-  wire                 rtl_s_ready;
-  wire [          7:0] rtl_tdata;
-  wire                 rtl_tvalid;
-  wire                 rtl_tlast;
-  wire                 rtl_tuser;
-  wire [          2:0] rtl_ev;
+  wire                    rtl_s_ready;
+  wire    [          7:0] rtl_tdata;
+  wire                    rtl_tvalid;
+  wire                    rtl_tlast;
+  wire                    rtl_tuser;
+  wire    [          2:0] rtl_ev;
 
-  wire                 gate_s_ready;
-  wire [          7:0] gate_tdata;
-  wire                 gate_tvalid;
-  wire                 gate_tlast;
-  wire                 gate_tuser;
-  wire [          2:0] gate_ev;
+  wire                    gate_s_ready;
+  wire    [          7:0] gate_tdata;
+  wire                    gate_tvalid;
+  wire                    gate_tlast;
+  wire                    gate_tuser;
+  wire    [          2:0] gate_ev;
 
-  integer              errors = 0;
-  integer              beats = 0;
-  integer              cycle = 0;
-  integer              seed = 1;
+  integer                 errors = 0;
+  integer                 beats = 0;
+  integer                 cycle = 0;
+  integer                 seed = 1;
 
   always #1.5 clk = !clk;
 
@@ -77,18 +77,35 @@ module crs_egress_editor_gates_tb;
     if (rst_n) begin
       if (^{gate_s_ready, gate_tvalid, gate_ev} === 1'bx) begin
         errors = errors + 1;
-        if (errors < 10) $display("ERROR cycle %0d: unknown control output from the netlist", cycle);
+        if (errors < 10)
+          $display("ERROR cycle %0d: unknown control output from the netlist", cycle);
       end else if ({gate_s_ready, gate_tvalid, gate_ev} !== {rtl_s_ready, rtl_tvalid, rtl_ev}) begin
         errors = errors + 1;
         if (errors < 10)
-          $display("ERROR cycle %0d: control netlist %b%b%b, RTL %b%b%b", cycle, gate_s_ready,
-                   gate_tvalid, gate_ev, rtl_s_ready, rtl_tvalid, rtl_ev);
+          $display(
+              "ERROR cycle %0d: control netlist %b%b%b, RTL %b%b%b",
+              cycle,
+              gate_s_ready,
+              gate_tvalid,
+              gate_ev,
+              rtl_s_ready,
+              rtl_tvalid,
+              rtl_ev
+          );
       end else if (rtl_tvalid && ({gate_tdata, gate_tlast, gate_tuser} !==
                                   {rtl_tdata, rtl_tlast, rtl_tuser})) begin
         errors = errors + 1;
         if (errors < 10)
-          $display("ERROR cycle %0d: beat netlist %h %b %b, RTL %h %b %b", cycle, gate_tdata,
-                   gate_tlast, gate_tuser, rtl_tdata, rtl_tlast, rtl_tuser);
+          $display(
+              "ERROR cycle %0d: beat netlist %h %b %b, RTL %h %b %b",
+              cycle,
+              gate_tdata,
+              gate_tlast,
+              gate_tuser,
+              rtl_tdata,
+              rtl_tlast,
+              rtl_tuser
+          );
       end
       if (rtl_tvalid && m_tready) beats = beats + 1;
     end
@@ -99,8 +116,13 @@ module crs_egress_editor_gates_tb;
     end
   end
 
+  // The low bits of $random repeat with a short period, so every draw takes its top bits.
+  function integer draw(input integer range);
+    draw = ({$random(seed)} >> 16) % range;
+  endfunction
+
   // OUTPUT BACKPRESSURE
-  always @(posedge clk) m_tready <= ($random(seed) & 7) != 0;
+  always @(posedge clk) m_tready <= draw(8) != 0;
 
   // FRAME SOURCE
   task send_word(input [`CRS_QW_W-1:0] word);
@@ -125,14 +147,14 @@ module crs_egress_editor_gates_tb;
     reg vlan;
     reg error;
     begin
-      length = 60 + ($random(seed) & 255);
+      length = 60 + draw(256);
       words = (length + 3) / 4;
-      source = $random(seed);
+      source = draw(4);
       seq_number = $random(seed);
-      vlan = ($random(seed) & 3) == 0;
-      express = $random(seed);
-      error = ($random(seed) & 7) == 0;
-      predicted = length + ((($random(seed) & 7) == 0) ? (($random(seed) & 7) - 4) : 0);
+      vlan = draw(4) == 0;
+      express = draw(2);
+      error = draw(8) == 0;
+      predicted = length + ((draw(8) == 0) ? (draw(8) - 4) : 0);
       for (index = 0; index < words; index = index + 1) begin
         word = {`CRS_QW_W{1'b0}};
         word[`CRS_XW_DATA] = $random(seed);
@@ -147,7 +169,7 @@ module crs_egress_editor_gates_tb;
         word[`CRS_XW_SEQ] = seq_number;
         word[`CRS_XW_PLEN] = predicted;
         send_word(word);
-        if (($random(seed) & 3) == 0) @(posedge clk);
+        if (draw(4) == 0) @(posedge clk);
       end
     end
   endtask

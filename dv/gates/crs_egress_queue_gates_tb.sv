@@ -136,11 +136,16 @@ module crs_egress_queue_gates_tb;
     end
   end
 
+  // The low bits of $random repeat with a short period, so every draw takes its top bits.
+  function integer draw(input integer range);
+    draw = ({$random(seed)} >> 16) % range;
+  endfunction
+
   // EDITOR BACKPRESSURE
   // A long stall now and then fills the queues, so admission refuses frames of both classes.
   always @(posedge clk) begin
     if ((cycle % STALL_EVERY) >= STALL_EVERY - STALL_CYCLES) m_ready <= 1'b0;
-    else m_ready <= ($random(seed) & 7) != 0;
+    else m_ready <= draw(8) != 0;
   end
 
   // FRAME SOURCES
@@ -159,21 +164,20 @@ module crs_egress_queue_gates_tb;
     integer predicted;
     integer prediction_kind;
     begin
-      express = ($random(seed) & 3) == 0;
-      if (($random(seed) & 7) == 0)
-        length[source] = 60 + ({$random(seed)} % (express ? 452 : 1476));
-      else length[source] = 60 + ({$random(seed)} % 200);
+      express = draw(4) == 0;
+      if (draw(8) == 0) length[source] = 60 + draw(express ? 452 : 1476);
+      else length[source] = 60 + draw(200);
       words[source] = (length[source] + 3) / 4;
       index[source] = 0;
-      frame_error[source] = ($random(seed) & 7) == 0;
+      frame_error[source] = draw(8) == 0;
 
       predicted = 0;
-      prediction_kind = $random(seed) & 7;
+      prediction_kind = draw(8);
       if (source == `CRS_PORT_INTER) begin
         case (prediction_kind)
           0: predicted = 0;
-          1: predicted = length[source] + 1 + ($random(seed) & 7);
-          2: predicted = (length[source] > 68) ? length[source] - 1 - ($random(seed) & 7) : 60;
+          1: predicted = length[source] + 1 + draw(8);
+          2: predicted = (length[source] > 68) ? length[source] - 1 - draw(8) : 60;
           default: predicted = length[source];
         endcase
       end
@@ -182,7 +186,7 @@ module crs_egress_queue_gates_tb;
       descriptor[source][`CRS_XW_EXPRESS] = express;
       descriptor[source][`CRS_XW_SRC] = source;
       descriptor[source][`CRS_XW_TAGGED] = (source == `CRS_PORT_A) || (source == `CRS_PORT_B);
-      descriptor[source][`CRS_XW_VLAN] = ($random(seed) & 3) == 0;
+      descriptor[source][`CRS_XW_VLAN] = draw(4) == 0;
       descriptor[source][`CRS_XW_HOLD] = (source == `CRS_PORT_HOST);
       descriptor[source][`CRS_XW_SEQ] = $random(seed);
       descriptor[source][`CRS_XW_PLEN] = predicted;
@@ -214,8 +218,8 @@ module crs_egress_queue_gates_tb;
       source = PORT - (next_phase - 1'b1);
       in_valid <= 1'b0;
       if (rst_n && next_phase != 2'd1) begin
-        if (!active[source] && (($random(seed) & 3) == 0)) start_frame(source);
-        if (active[source] && (($random(seed) & 3) != 0)) begin
+        if (!active[source] && (draw(4) == 0)) start_frame(source);
+        if (active[source] && (draw(4) != 0)) begin
           in_valid <= 1'b1;
           in_src   <= source;
           in_data  <= next_word(source);

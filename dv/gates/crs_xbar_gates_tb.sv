@@ -101,6 +101,11 @@ module crs_xbar_gates_tb;
     end
   end
 
+  // The low bits of $random repeat with a short period, so every draw takes its top bits.
+  function integer draw(input integer range);
+    draw = ({$random(seed)} >> 16) % range;
+  endfunction
+
   // WORD SOURCE
   // Each input offers a random word in three cycles of four on average, also while it faces
   // itself, so only the calendar decides what passes.
@@ -111,7 +116,7 @@ module crs_xbar_gates_tb;
         in_data[bit_index+:32] <= $random(seed);
       end
       for (port = 0; port < `CRS_NPORTS; port = port + 1) begin
-        in_valid[port] <= ($random(seed) & 3) != 0;
+        in_valid[port] <= draw(4) != 0;
       end
     end
   endtask
