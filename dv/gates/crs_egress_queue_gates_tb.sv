@@ -8,12 +8,13 @@ module crs_egress_queue_gates_tb;
   localparam integer RESET_CYCLES = 8;
   localparam integer STALL_EVERY = 6000;
   localparam integer STALL_CYCLES = 1500;
+  localparam integer LOAD_CYCLES = 2500;
   localparam integer WATCHDOG = 200000;
 
   localparam [`CRS_LEN_W-1:0] MAXF_EXPRESS = 12'd512;
   localparam [`CRS_LEN_W-1:0] MAXF_NORMAL = 12'd1536;
-  localparam [`CRS_QUOTA_W-1:0] QUOTA_EXPRESS = 9'd40;
-  localparam [`CRS_QUOTA_W-1:0] QUOTA_NORMAL = 9'd120;
+  localparam [`CRS_QUOTA_W-1:0] QUOTA_EXPRESS = 9'd64;
+  localparam [`CRS_QUOTA_W-1:0] QUOTA_NORMAL = 9'd192;
 
   reg                        clk = 1'b0;
   reg                        rst_n = 1'b0;
@@ -208,6 +209,10 @@ module crs_egress_queue_gates_tb;
     end
   endfunction
 
+  // Load alternates between heavy, which overruns the output, and light, which leaves it idle
+  // so frames cut through.
+  wire heavy = ((cycle / LOAD_CYCLES) % 2) == 0;
+
   // Drives the slot of the coming cycle. Slot phase p carries the input that faced this egress
   // at phase p - 1, and phase 1 carries none.
   task drive_slot;
@@ -218,7 +223,7 @@ module crs_egress_queue_gates_tb;
       source = PORT - (next_phase - 1'b1);
       in_valid <= 1'b0;
       if (rst_n && next_phase != 2'd1) begin
-        if (!active[source] && (draw(4) == 0)) start_frame(source);
+        if (!active[source] && (draw(heavy ? 4 : 64) == 0)) start_frame(source);
         if (active[source] && (draw(4) != 0)) begin
           in_valid <= 1'b1;
           in_src   <= source;
