@@ -1191,12 +1191,13 @@ module crs_tb;
   `include "crs_tb_classifier.svh"
   `include "crs_tb_tables.svh"
   `include "crs_tb_coverage.svh"
+  `include "crs_tb_counters.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 6;
+  localparam int TEST_GROUPS = 7;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -1237,6 +1238,14 @@ module crs_tb;
     bit found;
     wait (test_started);
     run_coverage_test(test_name, found);
+    if (found) test_done = 1;
+    else test_missed++;
+  end
+
+  initial begin : g_group_counters
+    bit found;
+    wait (test_started);
+    run_counter_test(test_name, found);
     if (found) test_done = 1;
     else test_missed++;
   end
