@@ -284,21 +284,24 @@ function automatic void storm_runts(int port);
   end
 endfunction
 
+// Frames that leave good on a ring output keep their length, so they are 60 bytes or more
 function automatic void storm_ring(int port, int roll);
   bit [47:0] da;
   bit [47:0] sa;
   bytes_t frame;
   int length;
+  int full;
   bit bad;
   da = port == PORT_A ? node_mac(1) : node_mac(2);
   sa = storm_source(port);
   length = 24 + $urandom_range(96);
+  full = 60 + $urandom_range(60);
   bad = 0;
   if (roll < 50) begin
-    // Forwarded, good or bad, through rule 0 or the catch-all rule
+    // Forwarded through rule 0 or the catch-all rule
     if (port == PORT_A && $urandom_range(1) == 0) sa = STORM_PASS;
-    frame = ring_frame(port, da, sa, take_seq(sa), length);
-    bad   = $urandom_range(3) == 0;
+    bad = $urandom_range(3) == 0;
+    frame = ring_frame(port, da, sa, take_seq(sa), bad ? length : full);
     if (!bad) storm_last_forwarded[port] = frame;
   end else if (roll < 70) begin
     frame = ring_frame(port, da, STORM_POLICED, take_seq(STORM_POLICED), length);
@@ -310,12 +313,12 @@ function automatic void storm_ring(int port, int roll);
   end else if (roll < 86) begin
     frame = make_frame(da, sa, length);
   end else if (roll < 89) begin
-    frame = make_frame(da, sa, length, 16'h0800, 1, take_seq(sa), port == PORT_B, 3'd2);
+    frame = make_frame(da, sa, full, 16'h0800, 1, take_seq(sa), port == PORT_B, 3'd2);
   end else if (roll < 92) begin
     frame = ring_frame(port, da, OWN_MAC, take_seq(OWN_MAC), length);
   end else if (roll < 96) begin
     if (storm_last_forwarded[port].size() != 0) frame = storm_last_forwarded[port];
-    else frame = ring_frame(port, da, sa, take_seq(sa), length);
+    else frame = ring_frame(port, da, sa, take_seq(sa), full);
   end else if (roll < 98) begin
     frame = ring_frame(port, da, sa, take_seq(sa) - 16'd40000, length);
   end else begin
