@@ -68,6 +68,8 @@ module crs_ref_model;
     bit     optional;   // may be missing (reset, or a queue drop where allowed)
     int     group;      // nonzero: exactly one item of the group is sent
     longint in_first;   // input byte 0 cycle
+    longint in_header;  // input byte 23 cycle
+    longint in_last;    // input last byte cycle
     string  path;
     string  kind;
     bit     held;
@@ -1501,6 +1503,8 @@ module crs_ref_model;
     item.optional = queue_drops_allowed && !item.express;
     item.group = group;
     item.in_first = flight[src_port].first_cycle;
+    item.in_header = flight[src_port].header_cycle;
+    item.in_last = now;
     item.path = {port_name(src_port), "_", port_name(out_port)};
     item.kind = type_name(flight[src_port].etype);
     item.held = held;

@@ -1125,8 +1125,9 @@ task automatic test_express_latency(int express_length);
 endtask
 
 // STRICT PRIORITY
-// An express frame could have left at an idle output by its byte 0 plus the latency target, so
-// it was queued by then. No normal frame may start at that output after that and before it.
+// An express frame counts as queued 48 cycles after its byte 23 when it cuts through, and 96
+// cycles after its last byte when it is held. An output that ends a frame while such a frame is
+// queued and has not started must start an express frame next.
 bit strict_priority;
 int strict_output;
 
@@ -1135,12 +1136,87 @@ initial begin
   strict_output   = 3;
 end
 
+function automatic longint express_queued(int item);
+  if (u_model.items[item].held) return u_model.items[item].in_last + 96;
+  return u_model.items[item].in_header + 48;
+endfunction
+
+function automatic void output_frame_times(int port, output longint firsts[$],
+                                           output longint lasts[$], output int epochs[$]);
+  case (port)
+    0: begin
+      firsts = g_port[0].u_sink.frame_first_cycle;
+      lasts  = g_port[0].u_sink.frame_last_cycle;
+      epochs = g_port[0].u_sink.frame_epoch;
+    end
+    1: begin
+      firsts = g_port[1].u_sink.frame_first_cycle;
+      lasts  = g_port[1].u_sink.frame_last_cycle;
+      epochs = g_port[1].u_sink.frame_epoch;
+    end
+    2: begin
+      firsts = g_port[2].u_sink.frame_first_cycle;
+      lasts  = g_port[2].u_sink.frame_last_cycle;
+      epochs = g_port[2].u_sink.frame_epoch;
+    end
+    default: begin
+      firsts = g_port[3].u_sink.frame_first_cycle;
+      lasts  = g_port[3].u_sink.frame_last_cycle;
+      epochs = g_port[3].u_sink.frame_epoch;
+    end
+  endcase
+endfunction
+
 function automatic void check_strict_priority();
+  longint firsts[$];
+  longint lasts[$];
+  int epochs[$];
+  int frame_at[longint];
   int checked;
   int waited;
   int worst;
   int passed_by;
+  int f;
   longint queued;
+  longint choice;
+  output_frame_times(strict_output, firsts, lasts, epochs);
+  foreach (firsts[k]) frame_at[firsts[k]] = k;
+
+  // Every normal frame against the express frames that were queued when its output chose it
+  foreach (u_model.items[n]) begin
+    if (!u_model.items[n].matched || u_model.items[n].express) continue;
+    if (u_model.items[n].out_port != strict_output || u_model.items[n].epoch != u_model.resets)
+      continue;
+    if (!frame_at.exists(u_model.items[n].out_first)) continue;
+    f = frame_at[u_model.items[n].out_first];
+    if (f == 0 || epochs[f-1] != epochs[f]) continue;
+    choice = lasts[f-1];
+    passed_by = 0;
+    foreach (u_model.items[e]) begin
+      if (!u_model.items[e].matched || !u_model.items[e].express) continue;
+      if (u_model.items[e].out_port != strict_output || u_model.items[e].epoch != u_model.resets)
+        continue;
+      if (express_queued(
+              e
+          ) <= choice && u_model.items[e].out_first > u_model.items[n].out_first) begin
+        passed_by++;
+        $display("  express frame from input %0d, in at %0d, queued by %0d, out at %0d",
+                 u_model.items[e].src_port, u_model.items[e].in_first, express_queued(e),
+                 u_model.items[e].out_first);
+      end
+    end
+    if (passed_by != 0)
+      fail($sformatf(
+           "normal frame from input %0d (in at %0d) started at %0d after the frame ending at %0d, ahead of %0d queued express frames",
+           u_model.items[n].src_port,
+           u_model.items[n].in_first,
+           u_model.items[n].out_first,
+           choice,
+           passed_by
+           ));
+  end
+
+  // The test means something only when express frames found their output busy
   checked = 0;
   waited  = 0;
   worst   = 0;
@@ -1148,33 +1224,11 @@ function automatic void check_strict_priority();
     if (!u_model.items[e].matched || !u_model.items[e].express) continue;
     if (u_model.items[e].out_port != strict_output || u_model.items[e].epoch != u_model.resets)
       continue;
-    queued = u_model.items[e].in_first + LATENCY_TARGET;
+    queued = express_queued(e);
     checked++;
     if (u_model.items[e].out_first > queued) waited++;
     if (int'(u_model.items[e].out_first - queued) > worst)
       worst = int'(u_model.items[e].out_first - queued);
-    passed_by = 0;
-    foreach (u_model.items[n]) begin
-      if (!u_model.items[n].matched || u_model.items[n].express) continue;
-      if (u_model.items[n].out_port != strict_output || u_model.items[n].epoch != u_model.resets)
-        continue;
-      if (u_model.items[n].out_first >= queued &&
-          u_model.items[n].out_first < u_model.items[e].out_first) begin
-        passed_by++;
-        $display("  normal frame of %0d bytes from input %0d, in at %0d, out at %0d",
-                 u_model.items[n].data.size(), u_model.items[n].src_port,
-                 u_model.items[n].in_first, u_model.items[n].out_first);
-      end
-    end
-    if (passed_by != 0)
-      fail($sformatf(
-           "express frame from input %0d (in at %0d, out at %0d) waited behind %0d normal frames started from cycle %0d on",
-           u_model.items[e].src_port,
-           u_model.items[e].in_first,
-           u_model.items[e].out_first,
-           passed_by,
-           queued
-           ));
   end
   $display("strict priority: %0d express frames at output %0d, %0d waited, longest wait %0d cycles",
            checked, strict_output, waited, worst);
