@@ -9,7 +9,9 @@ localparam int WATCH_WORDS = `CRS_EV_N + 3 * `CRS_RULES;  // event counters, the
 localparam int WINDOW_HEADER = 40;  // byte 23 to the header op
 localparam int WINDOW_END = 64;  // last byte to the end-of-frame op
 localparam int WINDOW_NONE = -1;  // no window given, only the order of reads is checked
-localparam int WATCH_EARLY = 3;  // a 1,540-byte frame is truncated three beats before its tlast
+// A ring frame of 1,540 bytes is truncated three beats before its tlast. The host input may stall
+// between beats, so its long frames are 1,537 bytes and end on the beat that truncates them.
+localparam int WATCH_EARLY = 3;
 
 typedef struct {
   int        index;
@@ -320,7 +322,7 @@ function automatic void storm_ring(int port, int roll);
     if (storm_last_forwarded[port].size() != 0) frame = storm_last_forwarded[port];
     else frame = ring_frame(port, da, sa, take_seq(sa), full);
   end else if (roll < 98) begin
-    frame = ring_frame(port, da, sa, take_seq(sa) - 16'd40000, length);
+    frame = ring_frame(port, da, sa, take_seq(sa) - 16'd1000, length);
   end else begin
     frame = ring_frame(port, da, STORM_LONG, take_seq(STORM_LONG), 1537 + $urandom_range(3),
                        TYPE_DEFAULT);
@@ -348,7 +350,7 @@ function automatic void storm_host(int roll);
   else if (roll < 75) frame = make_frame(proxy_mac(1), FOREIGN, length);
   else if (roll < 90) frame = make_frame(proxy_mac(1), OWN_MAC, length, TYPE_NO_TARGET);
   else if (roll < 98) frame = make_frame(proxy_mac(1), OWN_MAC, length, TYPE_DEFAULT);
-  else frame = make_frame(proxy_mac(1), OWN_MAC, 1537 + $urandom_range(3), TYPE_DEFAULT);
+  else frame = make_frame(proxy_mac(1), OWN_MAC, 1537, TYPE_DEFAULT);
   send(PORT_HOST, frame, roll < 60 && $urandom_range(4) == 0);
 endfunction
 
@@ -480,6 +482,7 @@ task automatic test_counters_reset();
   learn_tables(1, 1);
   value = 0;
   mask  = 0;
+  match_etype(value, mask, 16'h0800);
   install_rule(31, value, mask, action_of(4'hF));
   for (int p = 0; p < 4; p++) begin
     set_pace(p, PACE_FULL, 0);
