@@ -109,6 +109,8 @@ Features and their tests
    * - express latency bound (Express latency bound)
      - ``top express_latency``, ``top express_latency_60``, ``top express_priority`` (strict
        priority)
+   * - counters under load, read in time and across reset (Counters, Registers, Clock and reset)
+     - ``top counters_storm``, ``top counters_reset``
 
 Supervision in the top testbench
 --------------------------------
@@ -267,10 +269,46 @@ frame back in steps of 100 cycles until the model can call its policer check for
 its byte 23 can arrive. Every frame's outputs and every rule counter are then compared with the model.
 
 ``express_priority`` loads the host output three times over with normal frames from A, B and the
-interlink and puts express frames in between. An express frame could have left an idle output 96
-cycles after its byte 0, so it was queued by then. From that cycle until it starts, only express
-frames may start at its output. One normal frame started in that span fails the test, and so does a
-run in which fewer than three express frames found the output busy.
+interlink and puts express frames in between. Each express frame counts as queued 48 cycles after
+its byte 23 when it cuts through, and 96 cycles after its last byte when it is held (Strict
+priority). A normal frame fails the test when an express frame for its output was queued by the
+cycle in which the frame before it ended there and started after it. A run in which fewer than
+three express frames found the output busy fails too.
+
+Counters in time
+----------------
+
+The testbench logs every change of a model counter with the cycle of the input handshake that made
+it, and checks a counter read against that log once the log has passed the read. A read is
+sampled in the cycle after it is accepted, and a counter shows an event two cycles after the event,
+so the value read must lie between two model counts:
+
+* the events that had certainly happened, those whose window ended at least three cycles before
+  the read was accepted;
+* the events that may have happened, those whose handshake came no more than four cycles after
+  it. The extra cycles cover a frame over 1,536 bytes, which is truncated a few beats before its
+  tlast.
+
+The specification gives windows for the policer check (40 cycles after byte 23) and the debit (64
+cycles after the last byte) only, so we take those for the other counters of the header op
+(``RX_FRAMES``, the drop and duplicate counters, ``BEHIND``, ``NO_TARGET``, ``PROXY_REFUSED``,
+``RULE_FRAMES``, ``RULE_POLICED``) and of the end (``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_RUNT``,
+``RX_TRUNC``, ``TWIN_LOSS``, ``NODE_REFUSED``, ``RULE_BYTES``). The output counters, ``STASH_OVF``,
+``SUP_TX`` and ``SUP_RX`` have no time at all, so their reads are only checked never to fall. Every
+counter read is also checked never to fall below an earlier read of the same counter.
+
+``counters_storm`` sends runts (runs of up to 220 one-byte runts among them), bad-FCS, size-error
+and truncated frames on all four inputs back to back at one byte a cycle, among frames that a
+passing policer, a policer never written, a drop rule, an empty egress mask and a catch-all rule
+count. The outputs are always ready and carry about a third of the bytes, so no queue fills and the
+model calls every duplicate. A second round runs with ``MODE.redbox_on`` clear. Counters are read
+all the time, a third of the reads on the busiest ones, and at the end every event counter and
+rule counter word is compared with the model. The test fails when the stimulus did not change six
+counter words in one cycle, one word in 40 cycles running, or every kind of event it aims at.
+``counters_reset`` resets the block in the middle of such traffic and reads every counter word
+from the first cycle after reset, through the init walk, until 700 cycles later. Every read before
+``tready`` rises must be 0, and the host's discarded first frame may count from the rise of
+``tready``. Counter wrap at 32 bits takes 2^32 events and is not tested.
 
 Queue admission
 ---------------
