@@ -300,8 +300,8 @@ counter read is also checked never to fall below an earlier read of the same cou
 ``counters_storm`` sends runts (runs of up to 220 one-byte runts among them), bad-FCS, size-error
 and truncated frames on all four inputs back to back at one byte a cycle, among frames that a
 passing policer, a policer never written, a drop rule, an empty egress mask and a catch-all rule
-count. The outputs are always ready and carry about a third of the bytes, so no queue fills and the
-model calls every duplicate. A second round runs with ``MODE.redbox_on`` clear. Counters are read
+count. The outputs are always ready and carry at most about two thirds of the bytes, so no queue
+fills and the model calls every duplicate. A second round runs with ``MODE.redbox_on`` clear. Counters are read
 all the time, a third of the reads on the busiest ones, and at the end every event counter and
 rule counter word is compared with the model. The test fails when the stimulus did not change six
 counter words in one cycle, one word in 40 cycles running, or every kind of event it aims at.

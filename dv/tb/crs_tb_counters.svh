@@ -260,8 +260,9 @@ endfunction
 
 // COUNTER STORM
 // All four inputs run back to back at one byte a cycle with runts, bad-FCS, size-error and
-// truncated frames mixed into frames that hit rules and policers. Forwarded frames stay near a
-// third of the bytes, so no output queue fills and the model can call every duplicate.
+// truncated frames mixed into frames that hit rules and policers. The outputs are always ready and
+// get at most about two thirds of the bytes, so no queue fills and the model can call every
+// duplicate.
 localparam bit [47:0] STORM_PASS = 48'h0A_00_00_00_00_1E;  // rule 0, policer always passes
 localparam bit [47:0] STORM_POLICED = 48'h0A_00_00_00_00_1F;  // rule 1, policer never written
 localparam bit [47:0] STORM_LONG = 48'h0A_00_00_00_00_23;  // truncated frames, default action
@@ -302,7 +303,7 @@ function automatic void storm_ring(int port, int roll);
   if (roll < 50) begin
     // Forwarded through rule 0 or the catch-all rule
     if (port == PORT_A && $urandom_range(1) == 0) sa = STORM_PASS;
-    bad = $urandom_range(3) == 0;
+    bad   = $urandom_range(3) == 0;
     frame = ring_frame(port, da, sa, take_seq(sa), bad ? length : full);
     if (!bad) storm_last_forwarded[port] = frame;
   end else if (roll < 70) begin
@@ -471,19 +472,14 @@ endtask
 // Counters are busy when reset comes. From the first cycle after it, through the init walk and
 // past the discarded first frames, every word is read over and over.
 task automatic test_counters_reset();
-  bit [127:0] value;
-  bit [127:0] mask;
   int order[$];
   longint accepts[$];
   int walk_reads;
   longint end_at;
   longint rise;
   classifier_checks = 1;
-  learn_tables(1, 1);
-  value = 0;
-  mask  = 0;
-  match_etype(value, mask, 16'h0800);
-  install_rule(31, value, mask, action_of(4'hF));
+  learn_tables(2, 2);
+  storm_rules();
   for (int p = 0; p < 4; p++) begin
     set_pace(p, PACE_FULL, 0);
     set_ready(p, READY_ALWAYS);
@@ -532,7 +528,7 @@ task automatic test_counters_reset();
   if (walk_reads < 50) fail("fewer than 50 counter reads fell in the init walk");
 
   configure();
-  learn_tables(1, 1);
+  learn_tables(2, 2);
   $display("counter watch: %0d bounded reads, %0d with an open band", watch_checked, watch_open);
   if (u_model.count[16*PORT_HOST+`CRS_EV_RX_TRUNC] != 1)
     fail("the host did not discard a first frame after reset");
