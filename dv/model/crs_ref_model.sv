@@ -166,6 +166,7 @@ module crs_ref_model;
     int        rule;          // winning rule, -1 for the default action
     bit        express;
     bit        policed;       // passed a policer check, debited at the end
+    bit        police_open;   // policer outcome not callable, kept as a pass
     bit [3:0]  admit_either;  // outputs whose admission the model cannot call
   } flight_t;
 
@@ -189,6 +190,9 @@ module crs_ref_model;
     bit [3:0] alt_mask;
     bit       new_drop;
     bit       alt_drop;
+    bit       police;         // open policer check, alt_mask is the drop
+    int       police_rule;
+    int       police_length;  // stream length counted in RULE_BYTES at the end
   } either_t;
 
   bit      mode_window;
@@ -249,6 +253,19 @@ module crs_ref_model;
   longint      pol_pass_low        [RULES] [4];
   int          police_ambiguous;
   int unsigned policed_total;
+  longint      pol_slack           [RULES] [2];  // how far the level may lie above pol_level
+
+  // OPEN POLICER CHECKS
+  // With police_open_on set, a check that cannot be called is decided as a pass and given an
+  // either record whose other outcome is the policer drop. The frame's outputs at the end of the
+  // test say which one happened. Until then the level may lie one debit higher, kept in
+  // pol_slack, which the cap at the bucket depth takes away again.
+  bit          police_open_on;
+  longint      police_frame_wire;  // largest wire bytes of a frame the test sends
+  int          police_decided_pass;
+  int          police_decided_drop;
+  int          police_open_frames;
+  int          police_unresolved;  // open checks whose frame had no output either way
   longint      passed_cycle        [RULES] [$];  // header cycle of each debited frame
   longint      passed_wire         [RULES] [$];
 
@@ -270,6 +287,8 @@ module crs_ref_model;
       pol_peak[r] = 0;
       pol_level[r][0] = 0;
       pol_level[r][1] = 0;
+      pol_slack[r][0] = 0;
+      pol_slack[r][1] = 0;
       pol_stamp[r] = 0;
       pol_debit_cycle[r].delete();
       pol_debit_amount[r].delete();
@@ -362,10 +381,17 @@ module crs_ref_model;
     rate[0]  = pol_rho[r];
     rate[1]  = pol_peak[r];
     for (int b = 0; b < 2; b++) begin
+      longint high;
+      high = pol_level[r][b] + pol_slack[r][b];
+      if (high < depth[b]) begin
+        high += rate[b] * (t - pol_stamp[r]);
+        if (high > depth[b]) high = depth[b];
+      end
       if (pol_level[r][b] < depth[b]) begin
         pol_level[r][b] += rate[b] * (t - pol_stamp[r]);
         if (pol_level[r][b] > depth[b]) pol_level[r][b] = depth[b];
       end
+      pol_slack[r][b] = high > pol_level[r][b] ? high - pol_level[r][b] : 0;
     end
     pol_stamp[r] = t;
   endfunction
@@ -377,6 +403,8 @@ module crs_ref_model;
     pol_peak[r] = longint'(peak);
     pol_level[r][0] = pol_sigma[r];
     pol_level[r][1] = PEAK_DEPTH * ONE_BYTE;
+    pol_slack[r][0] = 0;
+    pol_slack[r][1] = 0;
     pol_stamp[r] = now;
   endfunction
 
@@ -389,6 +417,17 @@ module crs_ref_model;
     end
     sum = 0;
     foreach (pol_debit_amount[r][k]) sum += pol_debit_amount[r][k];
+    return sum;
+  endfunction
+
+  // Frames passed on other inputs and not yet debited, whose debit may land before a check
+  function automatic longint police_in_flight(int r, int port);
+    longint sum;
+    sum = 0;
+    if (!police_open_on) return 0;
+    for (int q = 0; q < 4; q++)
+      if (q != port && flight[q].active && flight[q].policed && flight[q].rule == r)
+        sum += police_frame_wire * ONE_BYTE;
     return sum;
   endfunction
 
@@ -409,13 +448,22 @@ module crs_ref_model;
     low = 0;
     for (int b = 0; b < 2; b++) begin
       longint bucket_low;
-      bucket_low = pol_level[r][b] - REFILL_CYCLES * rate[b];
-      high = pol_level[r][b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] + police_unsettled(r, t);
+      bucket_low = pol_level[r][b] - REFILL_CYCLES * rate[b] - police_in_flight(r, port);
+      high = pol_level[r][b] + pol_slack[r][b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] +
+          police_unsettled(r, t);
       if (pass && bucket_low <= 0) sure = 0;
       if (!pass && high <= 0) sure = 1;
       if (b == 0 || bucket_low < low) low = bucket_low;
     end
-    if (!sure) begin
+    if (sure && police_open_on) begin
+      if (pass) police_decided_pass++;
+      else police_decided_drop++;
+    end
+    if (!sure && police_open_on) begin
+      police_open_frames++;
+      flight[port].police_open = 1;
+      pass = 1;
+    end else if (!sure) begin
       police_ambiguous++;
       $display("model: policer %0d check at cycle %0d within the refill band (levels %0d %0d)", r,
                t, pol_level[r][0] / ONE_BYTE, pol_level[r][1] / ONE_BYTE);
@@ -457,8 +505,14 @@ module crs_ref_model;
     pol_debit_amount[r].push_back(w * ONE_BYTE);
     passed_cycle[r].push_back(flight[port].header_cycle);
     passed_wire[r].push_back(w);
-    // A check on another input just before this end may have seen the debit
-    for (int q = 0; q < 4; q++) begin
+    if (flight[port].police_open) begin
+      pol_slack[r][0] += w * ONE_BYTE;
+      pol_slack[r][1] += w * ONE_BYTE;
+      eithers[flight[port].either-1].police_length = length;
+    end
+    // A check on another input just before this end may have seen the debit, which an open
+    // check already allows for
+    for (int q = 0; q < 4 && !police_open_on; q++) begin
       if (q == port || pol_pass_cycle[r][q] < 0) continue;
       if (now - pol_pass_cycle[r][q] < HEADER_SLACK && pol_pass_low[r][q] - w * ONE_BYTE <= 0) begin
         police_ambiguous++;
@@ -475,7 +529,7 @@ module crs_ref_model;
     police_advance(r, t);
     level = pol_level[r][bucket] >>> 16;
     band = ((REFILL_CYCLES + 4) * (bucket == 0 ? pol_rho[r] : pol_peak[r]) +
-            police_unsettled(r, t)) / ONE_BYTE + 2;
+            police_unsettled(r, t) + pol_slack[r][bucket]) / ONE_BYTE + 2;
   endfunction
 
   function automatic void rule_commit(int r, bit [127:0] value, bit [127:0] mask,
@@ -483,6 +537,40 @@ module crs_ref_model;
     rules[r].value  = value;
     rules[r].mask   = mask;
     rules[r].action = action;
+  endfunction
+
+  function automatic void police_open_record(int port);
+    either_t record;
+    if (flight[port].mask == 0) begin
+      police_unresolved++;
+      return;
+    end
+    record.port = port;
+    record.new_mask = flight[port].mask;
+    record.alt_mask = 0;
+    record.new_drop = 0;
+    record.alt_drop = 0;
+    record.police = 1;
+    record.police_rule = flight[port].rule;
+    record.police_length = 0;
+    eithers.push_back(record);
+    flight[port].either = eithers.size();
+
+    // A dropped frame takes no sequence number, so later ones may be one lower
+    if (!is_ring(port) && flight[port].mask[1:0] != 0) begin
+      if (port == PORT_INTER) proxy_seq_down[flight[port].sa]++;
+      else node_seq_down++;
+    end
+  endfunction
+
+  // The frame of an open check left on none of its outputs, so the policer dropped it
+  function automatic void police_open_dropped(int e);
+    int r;
+    r = eithers[e].police_rule;
+    count[16*eithers[e].port+CLS_DROP]++;
+    rule_policed[r]++;
+    policed_total++;
+    rule_bytes[r] -= eithers[e].police_length;
   endfunction
 
   // Whether a check of rule r at cycle t can be called, and which way. Used by tests that
@@ -509,7 +597,8 @@ module crs_ref_model;
     pass = level[0] > 0 && level[1] > 0;
     sure = pass;
     for (int b = 0; b < 2; b++) begin
-      high = level[b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] + police_unsettled(r, t);
+      high = level[b] + pol_slack[r][b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] +
+          police_unsettled(r, t);
       if (pass && level[b] - REFILL_CYCLES * rate[b] <= 0) sure = 0;
       if (!pass && high <= 0) sure = 1;
     end
@@ -792,6 +881,7 @@ module crs_ref_model;
     end
     history.delete();
     history_stamp.delete();
+    history_overwrites = 0;
     node_known.delete();
     node_stamp.delete();
     proxy_seq_down.delete();
@@ -831,7 +921,14 @@ module crs_ref_model;
     next_group = 1;
     resets = 0;
     age_ambiguous = 0;
+    age_margin = 40;
     police_ambiguous = 0;
+    police_open_on = 0;
+    police_frame_wire = 0;
+    police_decided_pass = 0;
+    police_decided_drop = 0;
+    police_open_frames = 0;
+    police_unresolved = 0;
     rule_race_mixed = 0;
     now = 0;
     queue_drops_allowed = 0;
@@ -910,16 +1007,22 @@ module crs_ref_model;
 
   // AGING
   // Stamps are kept in ticks, so the forget point is known only to within one
-  // tick. A lookup inside that span is counted and taken as still live.
-  localparam longint AGE_MARGIN = 40;
+  // tick. A lookup inside that span is counted and taken as still live. The
+  // margin covers the cycles between a byte the testbench sees and the op that
+  // acts on it.
+  longint age_margin;
 
   function automatic bit aged_out(longint stamp, int forget, bit note = 1);
     longint age;
     longint span;
     age  = now - stamp;
     span = longint'(forget) * longint'(tick_cycles);
-    if (age >= span + AGE_MARGIN) return 1;
-    if (note && age > span - longint'(tick_cycles) - AGE_MARGIN) age_ambiguous++;
+    if (age >= span + age_margin) return 1;
+    if (note && age > span - longint'(tick_cycles) - age_margin) begin
+      age_ambiguous++;
+      $display("model: lookup at cycle %0d of an entry updated at %0d, forget time %0d cycles",
+               now, stamp, span);
+    end
     return 0;
   endfunction
 
@@ -1013,6 +1116,59 @@ module crs_ref_model;
     return placement[kind].stash.size();
   endfunction
 
+  // HISTORY SETS
+  // The candidate rows of a source in the four ways make its set. A new source whose set holds
+  // four way entries and a full stash, all live, overwrites the oldest of them. Only sources
+  // that share all four rows are counted, so a set that other sources enter in some ways may
+  // overflow in the design before the model sees it.
+  localparam int HIST_ROW_BITS = 8;
+  localparam int HIST_SET_ENTRIES = 4 + STASH_ENTRIES;
+
+  bit [31:0] history_rows[bit [47:0]];
+  int history_overwrites;
+
+  function automatic bit [31:0] history_set(bit [47:0] source);
+    bit [31:0] rows;
+    if (history_rows.exists(source)) return history_rows[source];
+    for (int w = 0; w < crs_table_hash_pkg::WAYS; w++)
+      rows[8*w+:8] = 8'(crs_table_hash_pkg::table_row(source, w, HIST_ROW_BITS));
+    history_rows[source] = rows;
+    return rows;
+  endfunction
+
+  function automatic void history_make_room(bit [47:0] source);
+    bit [31:0] rows;
+    bit [47:0] oldest;
+    longint first;
+    longint second;
+    int live;
+    rows = history_set(source);
+    live = 0;
+    first = 64'h7FFF_FFFF_FFFF_FFFF;
+    second = first;
+    foreach (history[mac]) begin
+      if (mac == source || history_set(mac) != rows) continue;
+      if (aged_out(history_stamp[mac], hist_forget, 0)) continue;
+      live++;
+      if (history_stamp[mac] < first) begin
+        second = first;
+        first  = history_stamp[mac];
+        oldest = mac;
+      end else if (history_stamp[mac] < second) second = history_stamp[mac];
+    end
+    if (live < HIST_SET_ENTRIES) return;
+
+    // Ages are whole ticks, and equal ages leave the choice free
+    if (second - first < longint'(tick_cycles) + 2 * age_margin) begin
+      age_ambiguous++;
+      $display("model: the two oldest entries of a full history set are too close in age");
+    end
+    history.delete(oldest);
+    history_stamp.delete(oldest);
+    history_overwrites++;
+    count[STASH_OVF]++;
+  endfunction
+
   // HISTORY
   function automatic bit [15:0] distance(bit [15:0] seq, bit [15:0] base);
     /*verilator no_inline_task*/
@@ -1025,6 +1181,7 @@ module crs_ref_model;
     bit [15:0] d;
     bit [15:0] shift;
     history_age(source);
+    if (!history.exists(source)) history_make_room(source);
     history_stamp[source] = now;
     if (!history.exists(source)) begin
       entry.base = seq - 16'd63;
@@ -1177,6 +1334,7 @@ module crs_ref_model;
 
     if (!(mode_window || rule_window) || discard_next[port]) begin
       header_decide(port, head, cycle);
+      if (flight[port].police_open) police_open_record(port);
       return;
     end
 

@@ -1155,6 +1155,7 @@ module crs_tb;
         old_count++;
         if (u_model.eithers[e].alt_drop)
           u_model.count[16*u_model.eithers[e].port+`CRS_EV_MODE_DROP]++;
+        if (u_model.eithers[e].police) u_model.police_open_dropped(e);
       end else begin
         fail($sformatf(
              "frame from input %0d in a mode race left on outputs %04b, old mode %04b, new %04b",
@@ -1191,12 +1192,13 @@ module crs_tb;
   `include "crs_tb_classifier.svh"
   `include "crs_tb_tables.svh"
   `include "crs_tb_coverage.svh"
+  `include "crs_tb_corners.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 6;
+  localparam int TEST_GROUPS = 7;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -1237,6 +1239,14 @@ module crs_tb;
     bit found;
     wait (test_started);
     run_coverage_test(test_name, found);
+    if (found) test_done = 1;
+    else test_missed++;
+  end
+
+  initial begin : g_group_corners
+    bit found;
+    wait (test_started);
+    run_corner_test(test_name, found);
     if (found) test_done = 1;
     else test_missed++;
   end
