@@ -266,6 +266,14 @@ module crs_ref_model;
   int          police_decided_drop;
   int          police_open_frames;
   int          police_unresolved;  // open checks whose frame had no output either way
+  longint      police_min_frame_cycles;  // fewest cycles from byte 0 to the last byte of a frame
+  int          police_sync_errors;
+
+  // The level of a bucket is pol_level plus the wire bytes of the open frames that were dropped,
+  // as long as the bucket's cap has not acted since. RULE_POLICED tells how many were dropped.
+  longint      pol_open_wire       [RULES] [$];
+  bit          pol_open_capped     [RULES] [2];
+  int          pol_open_drops      [RULES];  // open frames found dropped by earlier syncs
   longint      passed_cycle        [RULES] [$];  // header cycle of each debited frame
   longint      passed_wire         [RULES] [$];
 
@@ -289,6 +297,10 @@ module crs_ref_model;
       pol_level[r][1] = 0;
       pol_slack[r][0] = 0;
       pol_slack[r][1] = 0;
+      pol_open_wire[r].delete();
+      pol_open_capped[r][0] = 0;
+      pol_open_capped[r][1] = 0;
+      pol_open_drops[r] = 0;
       pol_stamp[r] = 0;
       pol_debit_cycle[r].delete();
       pol_debit_amount[r].delete();
@@ -382,10 +394,10 @@ module crs_ref_model;
     rate[1]  = pol_peak[r];
     for (int b = 0; b < 2; b++) begin
       longint high;
-      high = pol_level[r][b] + pol_slack[r][b];
-      if (high < depth[b]) begin
-        high += rate[b] * (t - pol_stamp[r]);
-        if (high > depth[b]) high = depth[b];
+      high = pol_level[r][b] + pol_slack[r][b] + rate[b] * (t - pol_stamp[r]);
+      if (high > depth[b]) begin
+        if (pol_open_wire[r].size() != 0) pol_open_capped[r][b] = 1;
+        high = depth[b];
       end
       if (pol_level[r][b] < depth[b]) begin
         pol_level[r][b] += rate[b] * (t - pol_stamp[r]);
@@ -405,6 +417,8 @@ module crs_ref_model;
     pol_level[r][1] = PEAK_DEPTH * ONE_BYTE;
     pol_slack[r][0] = 0;
     pol_slack[r][1] = 0;
+    pol_open_capped[r][0] = 1;
+    pol_open_capped[r][1] = 1;
     pol_stamp[r] = now;
   endfunction
 
@@ -426,7 +440,8 @@ module crs_ref_model;
     sum = 0;
     if (!police_open_on) return 0;
     for (int q = 0; q < 4; q++)
-      if (q != port && flight[q].active && flight[q].policed && flight[q].rule == r)
+      if (q != port && flight[q].active && flight[q].policed && flight[q].rule == r &&
+          flight[q].first_cycle + police_min_frame_cycles <= now + HEADER_SLACK)
         sum += police_frame_wire * ONE_BYTE;
     return sum;
   endfunction
@@ -508,6 +523,7 @@ module crs_ref_model;
     if (flight[port].police_open) begin
       pol_slack[r][0] += w * ONE_BYTE;
       pol_slack[r][1] += w * ONE_BYTE;
+      pol_open_wire[r].push_back(w);
       eithers[flight[port].either-1].police_length = length;
     end
     // A check on another input just before this end may have seen the debit, which an open
@@ -561,6 +577,52 @@ module crs_ref_model;
       if (port == PORT_INTER) proxy_seq_down[flight[port].sa]++;
       else node_seq_down++;
     end
+  endfunction
+
+  // Takes RULE_POLICED of rule r, read while no frame is on its way, and narrows the level by the
+  // number of open frames it shows dropped. Which of them were dropped stays unknown, so the
+  // level moves up by the smallest such sum and the slack keeps the difference to the largest.
+  function automatic void police_sync(int r, int unsigned policed_now);
+    longint wires[$];
+    longint low_sum;
+    longint high_sum;
+    longint total;
+    longint depth[2];
+    int dropped;
+    int open;
+    open = pol_open_wire[r].size();
+    dropped = int'(policed_now) - int'(rule_policed[r]) - pol_open_drops[r];
+    if (dropped < 0 || dropped > open) begin
+      police_sync_errors++;
+      $display("model: RULE_POLICED[%0d] reads %0d with %0d drops known and %0d open checks", r,
+               policed_now, rule_policed[r] + pol_open_drops[r], open);
+      return;
+    end
+    wires = pol_open_wire[r];
+    wires.sort();
+    low_sum = 0;
+    high_sum = 0;
+    total = 0;
+    foreach (wires[i]) begin
+      total += wires[i];
+      if (i < dropped) low_sum += wires[i];
+      if (i >= open - dropped) high_sum += wires[i];
+    end
+    police_advance(r, now);
+    depth[0] = pol_sigma[r];
+    depth[1] = PEAK_DEPTH * ONE_BYTE;
+    for (int b = 0; b < 2; b++) begin
+      if (!pol_open_capped[r][b]) begin
+        pol_level[r][b] += low_sum * ONE_BYTE;
+        if (pol_level[r][b] > depth[b]) pol_level[r][b] = depth[b];
+        pol_slack[r][b] -= total * ONE_BYTE;
+        if (pol_slack[r][b] < 0) pol_slack[r][b] = 0;
+        pol_slack[r][b] += (high_sum - low_sum) * ONE_BYTE;
+      end
+      pol_open_capped[r][b] = 0;
+    end
+    pol_open_drops[r] += dropped;
+    pol_open_wire[r].delete();
   endfunction
 
   // The frame of an open check left on none of its outputs, so the policer dropped it
@@ -929,6 +991,8 @@ module crs_ref_model;
     police_decided_drop = 0;
     police_open_frames = 0;
     police_unresolved = 0;
+    police_min_frame_cycles = 0;
+    police_sync_errors = 0;
     rule_race_mixed = 0;
     now = 0;
     queue_drops_allowed = 0;

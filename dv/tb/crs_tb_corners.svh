@@ -42,7 +42,8 @@ task automatic stash_send(int k);
 endtask
 
 // Forward, interlink and host bitmaps of the model's entry, and its age when asked
-function automatic void stash_check_entry(bit [47:0] mac, window_t words, bit check_age);
+function automatic void stash_check_entry(bit [47:0] mac, window_t words, longint read_cycle,
+                                          bit check_age);
   bit [63:0] maps[3];
   longint expected_age;
   for (int d = 0; d < 3; d++) maps[d] = {words[5+2*d], words[4+2*d]};
@@ -55,10 +56,10 @@ function automatic void stash_check_entry(bit [47:0] mac, window_t words, bit ch
                      u_model.history[mac].map[d]));
   if (!check_age) return;
 
-  // The update lags the byte the model saw by up to a tick, and the slot is read up to a
-  // hundred cycles before the data words come back
-  expected_age = (cycle - u_model.history_stamp[mac]) / TABLE_TICK;
-  if (longint'(words[3][31:16]) + 3 < expected_age || longint'(words[3][31:16]) > expected_age + 1)
+  // The update lags the byte the model saw by up to a tick, and the slot is taken between the
+  // TBL_CMD write and the end of busy
+  expected_age = (read_cycle - u_model.history_stamp[mac]) / TABLE_TICK;
+  if (longint'(words[3][31:16]) + 2 < expected_age || longint'(words[3][31:16]) > expected_age + 1)
     fail($sformatf("history entry %012h has age %0d, about %0d expected", mac, words[3][31:16],
                    expected_age));
 endfunction
@@ -68,6 +69,8 @@ endfunction
 task automatic stash_read_set(bit check_age);
   window_t words;
   window_t found[bit [47:0]];
+  longint found_at[bit [47:0]];
+  longint read_cycle;
   bit [47:0] mac;
   bit live[bit [47:0]];
   int slot;
@@ -78,17 +81,21 @@ task automatic stash_read_set(bit check_age);
         slot = (s << `CRS_HIST_ROW_W) + crs_table_hash_pkg::table_row(
             stash_crowd[0], s, `CRS_HIST_ROW_W);
       else slot = (4 << `CRS_HIST_ROW_W) + s - 4;
+      read_cycle = cycle;
       table_window_read(`CRS_TBL_HISTORY, slot, words);
       if (!words[0][0]) continue;
       mac = window_mac(words);
       if (!live.exists(mac))
         fail($sformatf("history slot %0d holds %012h, which the model does not hold", slot, mac));
-      else found[mac] = words;
+      else begin
+        found[mac] = words;
+        found_at[mac] = read_cycle;
+      end
     end
   end
   foreach (live[m])
     if (!found.exists(m)) fail($sformatf("history entry %012h not found in its set", m));
-    else stash_check_entry(m, found[m], check_age);
+    else stash_check_entry(m, found[m], found_at[m], check_age);
   $display("history set: %0d of %0d members held", found.size(), stash_crowd.size());
 endtask
 
@@ -347,14 +354,16 @@ endtask
 
 // OVERLAPPING POLICER CHECKS
 // Four policed rules, one per payload EtherType, see frames from all four inputs at once. Each
-// burst starts one frame on every input within 48 cycles, most of them of one type, so checks
-// and debits of one policer from several inputs overlap. A check that the model cannot call
-// within the specification's windows is left open, and the frame's outputs decide it at the
-// end. The policers are written again between segments, which fills their buckets and takes
-// the model's uncertainty away.
+// burst starts one frame on every input within 320 cycles, most of them of one type, so checks
+// and debits of one policer from several inputs meet. A check that the model cannot call within
+// the specification's windows is left open, and the frame's outputs decide it at the end. After
+// each burst RULE_POLICED tells the model how many open frames were dropped, which narrows its
+// levels again, and the policers are written again between segments.
 localparam int POLICE_SEGMENTS = 12;
-localparam int POLICE_BURSTS = 8;
+localparam int POLICE_BURSTS = 10;
 localparam int POLICE_MAX_LENGTH = 160;
+localparam int POLICE_SPREAD = 320;
+localparam int POLICE_MIN_FRAME = 150;  // cycles from byte 0 to byte 59 at line rate, less a margin
 
 task automatic police_overlap_rules(bit [15:0] types[4]);
   bit [127:0] value;
@@ -376,9 +385,21 @@ task automatic police_overlap_refill();
   int peak;
   for (int r = 0; r < 4; r++) begin
     rho   = 1500 + $urandom_range(14000);
-    sigma = 100 + $urandom_range(1500);
+    sigma = 100 + $urandom_range(900);
     peak  = rho + 1 + $urandom_range(LINE_RATE);
     install_policer(r, sigma, rho, peak);
+  end
+endtask
+
+// Once every frame has ended and its debit has landed
+task automatic police_overlap_sync();
+  bit [31:0] value;
+  do @(posedge clk); while (!sources_idle());
+  wait_cycles(120);
+  for (int r = 0; r < 4; r++) begin
+    if (u_model.pol_open_wire[r].size() == 0) continue;
+    reg_read(12'(`CRS_REG_RULE_COUNTERS + 16 * r + 8), value);
+    u_model.police_sync(r, value);
   end
 endtask
 
@@ -411,11 +432,13 @@ task automatic test_police_overlap();
   bit [15:0] etype;
   longint start;
   int checks;
+  int decided;
   express_room();
   learn_tables(2, 2);
   types = '{16'h0800, 16'h88B8, 16'h86DD, 16'h88CC};
   u_model.police_open_on = 1;
   u_model.police_frame_wire = POLICE_MAX_LENGTH + 4 + 24 + 6;
+  u_model.police_min_frame_cycles = POLICE_MIN_FRAME;
 
   for (int segment = 0; segment < POLICE_SEGMENTS; segment++) begin
     if (segment % 4 == 0) police_overlap_rules(types);
@@ -425,29 +448,27 @@ task automatic test_police_overlap();
       start = cycle + 10;
       for (int port = 0; port < 4; port++) begin
         etype = $urandom_range(4) == 0 ? types[$urandom_range(3)] : focus;
-        send(port, police_overlap_frame(port, etype), 0, start + $urandom_range(48));
+        send(port, police_overlap_frame(port, etype), 0, start + $urandom_range(POLICE_SPREAD));
       end
-      wait_cycles(1900 + $urandom_range(600));
+      police_overlap_sync();
     end
-
-    // Every frame ended and debited before the policers are written again
-    do @(posedge clk); while (!sources_idle());
-    wait_cycles(200);
   end
   drain();
 
-  checks = u_model.police_decided_pass + u_model.police_decided_drop + u_model.police_open_frames;
+  checks  = u_model.police_decided_pass + u_model.police_decided_drop + u_model.police_open_frames;
+  decided = u_model.police_decided_pass + u_model.police_decided_drop;
   $display("policer checks: %0d, decided %0d passes and %0d drops, %0d left open", checks,
            u_model.police_decided_pass, u_model.police_decided_drop, u_model.police_open_frames);
   if (u_model.police_unresolved != 0)
     fail($sformatf("%0d open policer checks had no output either way", u_model.police_unresolved));
-  if (u_model.police_decided_pass < 40 || u_model.police_decided_drop < 20 ||
-      u_model.police_decided_pass + u_model.police_decided_drop < checks / 2)
+  if (u_model.police_sync_errors != 0)
+    fail($sformatf("%0d RULE_POLICED reads disagree with the model", u_model.police_sync_errors));
+  if (u_model.police_decided_pass < 40 || u_model.police_decided_drop < 20 || decided < checks / 2)
     fail("too few policer checks could be decided");
 endtask
 
 // PROXY WALK OVER MANY ROUNDS
-// More than forty rounds run while churning proxies age out and are learned again at moments
+// Over forty rounds run while churning proxies age out and are learned again at moments
 // spread over the rounds, many of them while a walk runs. Some churners stay away for more
 // than sixteen rounds before they come back. Two stable proxies and proxy_mac(1) are refreshed
 // all along. The supervision checks require every proxy that did not change near a round in
@@ -455,6 +476,7 @@ endtask
 localparam int WALK_ROUNDS = 44;
 localparam int WALK_CHURNERS = 22;
 localparam int WALK_LIVE = 4;  // churners live at once
+localparam int WALK_INTERVAL = 64;  // ticks of 64 cycles, so that each round settles before the next
 
 bit     [47:0] walk_idle       [$];
 longint        walk_idle_since [bit [47:0]];
@@ -474,14 +496,14 @@ task automatic test_sup_walk_epoch();
   foreach (members[i]) churners.push_back(members[i]);
   for (int i = 0; i < WALK_CHURNERS - 8; i++) churners.push_back(proxy_mac(100 + 7 * i));
   foreach (churners[i]) churner[churners[i]] = 1;
-  max_cycles = cycle + 600000;
+  max_cycles = cycle + 800000;
   learn_tables(1, 1);
   reg_write(`CRS_REG_PROXY_FORGET, 32'(RELEARN_FORGET));
-  start_rounds(64, RELEARN_INTERVAL);
-  period = RELEARN_INTERVAL * 64;
+  start_rounds(64, WALK_INTERVAL);
+  period = WALK_INTERVAL * 64;
 
-  relearn_join(proxy_mac(120), 62);
-  relearn_join(proxy_mac(121), 63);
+  relearn_join(proxy_mac(200), 62);
+  relearn_join(proxy_mac(201), 63);
   for (int i = 0; i < WALK_LIVE; i++) relearn_join(churners[2 * i], 64);
   for (int i = 0; i < WALK_CHURNERS; i++)
     if (i % 2 == 1 || i >= 2 * WALK_LIVE) begin
@@ -493,10 +515,10 @@ task automatic test_sup_walk_epoch();
 
   first_round = sup_rounds_seen;
   for (int k = 0; sup_rounds_seen < first_round + WALK_ROUNDS; k++) begin
-    // Events land between 100 and 2,100 cycles into a round, across its walk
+    // Events land between 100 and 3,600 cycles into a round, across its walk and after it
     target = sup_round_times.size() != 0 ? sup_round_times[$] : cycle;
     while (target < cycle + 200) target += period;
-    relearn_until(target + 100 + (k * 389) % 2000);
+    relearn_until(target + 100 + (k * 389) % 3500);
 
     // Retire a live churner, then bring back the one that has been away longest
     picks.delete();
