@@ -475,7 +475,9 @@ A new source takes a free or stale slot among its four candidates, the lowest wa
 oldest goes to the stash. When the stash is full too, its oldest entry is overwritten, counted
 ``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. Every
 header test or commit that writes an entry updates its age. An entry whose last update is
-``HIST_FORGET`` ticks or more in the past is forgotten.
+``HIST_FORGET`` ticks or more in the past is forgotten. A frame's header test takes place within 40
+cycles after its byte 23 is accepted, and its commit or clear within 64 cycles after its last byte,
+like the policer check and debit of the same frame.
 
 An insert sees the table as every op issued before it has left it, ages included, however closely
 it follows them. Two new sources of one set that commit in back-to-back ops therefore never take the
