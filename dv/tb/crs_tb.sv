@@ -1136,7 +1136,11 @@ module crs_tb;
   function automatic void resolve_eithers();
     bit [3:0] seen[int];
     int old_count;
+    int police_count;
+    int police_dropped;
     old_count = 0;
+    police_count = 0;
+    police_dropped = 0;
     foreach (u_model.items[i]) begin
       if (u_model.items[i].either == 0 || u_model.items[i].epoch != u_model.resets) continue;
       if (!seen.exists(u_model.items[i].either)) seen[u_model.items[i].either] = 0;
@@ -1152,10 +1156,12 @@ module crs_tb;
         if (u_model.eithers[e].new_drop)
           u_model.count[16*u_model.eithers[e].port+`CRS_EV_MODE_DROP]++;
       end else if (outputs == u_model.eithers[e].alt_mask) begin
-        old_count++;
+        if (u_model.eithers[e].police) begin
+          police_dropped++;
+          u_model.police_open_dropped(e);
+        end else old_count++;
         if (u_model.eithers[e].alt_drop)
           u_model.count[16*u_model.eithers[e].port+`CRS_EV_MODE_DROP]++;
-        if (u_model.eithers[e].police) u_model.police_open_dropped(e);
       end else begin
         fail($sformatf(
              "frame from input %0d in a mode race left on outputs %04b, old mode %04b, new %04b",
@@ -1166,10 +1172,13 @@ module crs_tb;
              ));
       end
     end
-    if (u_model.eithers.size() != 0)
+    foreach (u_model.eithers[e]) if (u_model.eithers[e].police) police_count++;
+    if (police_count != 0)
+      $display("open policer checks: %0d frames, %0d of them dropped", police_count, police_dropped);
+    if (u_model.eithers.size() != police_count)
       $display(
           "mode race: %0d frames decided either way, %0d of them under the old mode",
-          u_model.eithers.size(),
+          u_model.eithers.size() - police_count,
           old_count
       );
   endfunction

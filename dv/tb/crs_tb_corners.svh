@@ -480,6 +480,7 @@ localparam int WALK_INTERVAL = 64;  // ticks of 64 cycles, so that each round se
 
 bit     [47:0] walk_idle       [$];
 longint        walk_idle_since [bit [47:0]];
+int            walk_left_round [bit [47:0]];  // rounds seen when a churner was retired
 
 task automatic test_sup_walk_epoch();
   bit [47:0] members[$];
@@ -491,6 +492,9 @@ task automatic test_sup_walk_epoch();
   int first_round;
   int index;
   int picks[$];
+  int away;
+  int longest_away;
+  int long_returns;
   colliding_macs(proxy_mac(80), WIDE_ROWS, 7, members);
   members.push_front(proxy_mac(80));
   foreach (members[i]) churners.push_back(members[i]);
@@ -514,6 +518,8 @@ task automatic test_sup_walk_epoch();
   relearn_until(cycle + 2 * period + 600);
 
   first_round = sup_rounds_seen;
+  longest_away = 0;
+  long_returns = 0;
   for (int k = 0; sup_rounds_seen < first_round + WALK_ROUNDS; k++) begin
     // Events land between 100 and 3,600 cycles into a round, across its walk and after it
     target = sup_round_times.size() != 0 ? sup_round_times[$] : cycle;
@@ -529,10 +535,16 @@ task automatic test_sup_walk_epoch();
       relearn_retire(index);
       walk_idle.push_back(mac);
       walk_idle_since[mac] = relearn_forget[mac];
+      walk_left_round[mac] = sup_rounds_seen;
     end
     if (walk_idle.size() != 0 && !relearn_forget.exists(walk_idle[0]) &&
         cycle > walk_idle_since[walk_idle[0]] + 600) begin
       mac = walk_idle.pop_front();
+      if (walk_left_round.exists(mac)) begin
+        away = sup_rounds_seen - walk_left_round[mac];
+        if (away > longest_away) longest_away = away;
+        if (away > 16) long_returns++;
+      end
       relearn_join(mac, 64 + k % 16);
     end
   end
@@ -542,7 +554,9 @@ task automatic test_sup_walk_epoch();
   target = sup_rounds_seen + 1;
   while (sup_rounds_seen < target) relearn_until(cycle + 1);
   reg_write(`CRS_REG_SUP_INTERVAL, 32'd60000);
-  $display("proxy walk: %0d rounds seen", sup_rounds_seen - first_round);
+  $display("proxy walk: %0d rounds seen, %0d churners back after more than 16 rounds away, longest %0d",
+           sup_rounds_seen - first_round, long_returns, longest_away);
+  if (long_returns == 0) fail("no churner came back after more than 16 rounds away");
 endtask
 
 // TEST SELECTION
