@@ -168,6 +168,7 @@ module crs_ref_model;
     int        rule;          // winning rule, -1 for the default action
     bit        express;
     bit        policed;       // passed a policer check, debited at the end
+    bit        police_open;   // policer outcome not callable, kept as a pass
     bit [3:0]  admit_either;  // outputs whose admission the model cannot call
   } flight_t;
 
@@ -191,6 +192,9 @@ module crs_ref_model;
     bit [3:0] alt_mask;
     bit       new_drop;
     bit       alt_drop;
+    bit       police;         // open policer check, alt_mask is the drop
+    int       police_rule;
+    int       police_length;  // stream length counted in RULE_BYTES at the end
   } either_t;
 
   bit      mode_window;
@@ -251,6 +255,27 @@ module crs_ref_model;
   longint      pol_pass_low        [RULES] [4];
   int          police_ambiguous;
   int unsigned policed_total;
+  longint      pol_slack           [RULES] [2];  // how far the level may lie above pol_level
+
+  // OPEN POLICER CHECKS
+  // With police_open_on set, a check that cannot be called is decided as a pass and given an
+  // either record whose other outcome is the policer drop. The frame's outputs at the end of the
+  // test say which one happened. Until then the level may lie one debit higher, kept in
+  // pol_slack, which the cap at the bucket depth takes away again.
+  bit          police_open_on;
+  longint      police_frame_wire;  // largest wire bytes of a frame the test sends
+  int          police_decided_pass;
+  int          police_decided_drop;
+  int          police_open_frames;
+  int          police_unresolved;  // open checks whose frame had no output either way
+  longint      police_min_frame_cycles;  // fewest cycles from byte 0 to the last byte of a frame
+  int          police_sync_errors;
+
+  // The level of a bucket is pol_level plus the wire bytes of the open frames that were dropped,
+  // as long as the bucket's cap has not acted since. RULE_POLICED tells how many were dropped.
+  longint      pol_open_wire       [RULES] [$];
+  bit          pol_open_capped     [RULES] [2];
+  int          pol_open_drops      [RULES];  // open frames found dropped by earlier syncs
   longint      passed_cycle        [RULES] [$];  // header cycle of each debited frame
   longint      passed_wire         [RULES] [$];
 
@@ -272,6 +297,12 @@ module crs_ref_model;
       pol_peak[r] = 0;
       pol_level[r][0] = 0;
       pol_level[r][1] = 0;
+      pol_slack[r][0] = 0;
+      pol_slack[r][1] = 0;
+      pol_open_wire[r].delete();
+      pol_open_capped[r][0] = 0;
+      pol_open_capped[r][1] = 0;
+      pol_open_drops[r] = 0;
       pol_stamp[r] = 0;
       pol_debit_cycle[r].delete();
       pol_debit_amount[r].delete();
@@ -364,10 +395,17 @@ module crs_ref_model;
     rate[0]  = pol_rho[r];
     rate[1]  = pol_peak[r];
     for (int b = 0; b < 2; b++) begin
+      longint high;
+      high = pol_level[r][b] + pol_slack[r][b] + rate[b] * (t - pol_stamp[r]);
+      if (high > depth[b]) begin
+        if (pol_open_wire[r].size() != 0) pol_open_capped[r][b] = 1;
+        high = depth[b];
+      end
       if (pol_level[r][b] < depth[b]) begin
         pol_level[r][b] += rate[b] * (t - pol_stamp[r]);
         if (pol_level[r][b] > depth[b]) pol_level[r][b] = depth[b];
       end
+      pol_slack[r][b] = high > pol_level[r][b] ? high - pol_level[r][b] : 0;
     end
     pol_stamp[r] = t;
   endfunction
@@ -379,6 +417,10 @@ module crs_ref_model;
     pol_peak[r] = longint'(peak);
     pol_level[r][0] = pol_sigma[r];
     pol_level[r][1] = PEAK_DEPTH * ONE_BYTE;
+    pol_slack[r][0] = 0;
+    pol_slack[r][1] = 0;
+    pol_open_capped[r][0] = 1;
+    pol_open_capped[r][1] = 1;
     pol_stamp[r] = now;
   endfunction
 
@@ -391,6 +433,18 @@ module crs_ref_model;
     end
     sum = 0;
     foreach (pol_debit_amount[r][k]) sum += pol_debit_amount[r][k];
+    return sum;
+  endfunction
+
+  // Frames passed on other inputs and not yet debited, whose debit may land before a check
+  function automatic longint police_in_flight(int r, int port);
+    longint sum;
+    sum = 0;
+    if (!police_open_on) return 0;
+    for (int q = 0; q < 4; q++)
+      if (q != port && flight[q].active && flight[q].policed && flight[q].rule == r &&
+          flight[q].first_cycle + police_min_frame_cycles <= now + HEADER_SLACK)
+        sum += police_frame_wire * ONE_BYTE;
     return sum;
   endfunction
 
@@ -411,13 +465,22 @@ module crs_ref_model;
     low = 0;
     for (int b = 0; b < 2; b++) begin
       longint bucket_low;
-      bucket_low = pol_level[r][b] - REFILL_CYCLES * rate[b];
-      high = pol_level[r][b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] + police_unsettled(r, t);
+      bucket_low = pol_level[r][b] - REFILL_CYCLES * rate[b] - police_in_flight(r, port);
+      high = pol_level[r][b] + pol_slack[r][b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] +
+          police_unsettled(r, t);
       if (pass && bucket_low <= 0) sure = 0;
       if (!pass && high <= 0) sure = 1;
       if (b == 0 || bucket_low < low) low = bucket_low;
     end
-    if (!sure) begin
+    if (sure && police_open_on) begin
+      if (pass) police_decided_pass++;
+      else police_decided_drop++;
+    end
+    if (!sure && police_open_on) begin
+      police_open_frames++;
+      flight[port].police_open = 1;
+      pass = 1;
+    end else if (!sure) begin
       police_ambiguous++;
       $display("model: policer %0d check at cycle %0d within the refill band (levels %0d %0d)", r,
                t, pol_level[r][0] / ONE_BYTE, pol_level[r][1] / ONE_BYTE);
@@ -459,8 +522,15 @@ module crs_ref_model;
     pol_debit_amount[r].push_back(w * ONE_BYTE);
     passed_cycle[r].push_back(flight[port].header_cycle);
     passed_wire[r].push_back(w);
-    // A check on another input just before this end may have seen the debit
-    for (int q = 0; q < 4; q++) begin
+    if (flight[port].police_open) begin
+      pol_slack[r][0] += w * ONE_BYTE;
+      pol_slack[r][1] += w * ONE_BYTE;
+      pol_open_wire[r].push_back(w);
+      eithers[flight[port].either-1].police_length = length;
+    end
+    // A check on another input just before this end may have seen the debit, which an open
+    // check already allows for
+    for (int q = 0; q < 4 && !police_open_on; q++) begin
       if (q == port || pol_pass_cycle[r][q] < 0) continue;
       if (now - pol_pass_cycle[r][q] < HEADER_SLACK && pol_pass_low[r][q] - w * ONE_BYTE <= 0) begin
         police_ambiguous++;
@@ -477,7 +547,7 @@ module crs_ref_model;
     police_advance(r, t);
     level = pol_level[r][bucket] >>> 16;
     band = ((REFILL_CYCLES + 4) * (bucket == 0 ? pol_rho[r] : pol_peak[r]) +
-            police_unsettled(r, t)) / ONE_BYTE + 2;
+            police_unsettled(r, t) + pol_slack[r][bucket]) / ONE_BYTE + 2;
   endfunction
 
   function automatic void rule_commit(int r, bit [127:0] value, bit [127:0] mask,
@@ -485,6 +555,86 @@ module crs_ref_model;
     rules[r].value  = value;
     rules[r].mask   = mask;
     rules[r].action = action;
+  endfunction
+
+  function automatic void police_open_record(int port);
+    either_t record;
+    if (flight[port].mask == 0) begin
+      police_unresolved++;
+      return;
+    end
+    record.port = port;
+    record.new_mask = flight[port].mask;
+    record.alt_mask = 0;
+    record.new_drop = 0;
+    record.alt_drop = 0;
+    record.police = 1;
+    record.police_rule = flight[port].rule;
+    record.police_length = 0;
+    eithers.push_back(record);
+    flight[port].either = eithers.size();
+
+    // A dropped frame takes no sequence number, so later ones may be one lower
+    if (!is_ring(port) && flight[port].mask[1:0] != 0) begin
+      if (port == PORT_INTER) proxy_seq_down[flight[port].sa]++;
+      else node_seq_down++;
+    end
+  endfunction
+
+  // Takes RULE_POLICED of rule r, read while no frame is on its way, and narrows the level by the
+  // number of open frames it shows dropped. Which of them were dropped stays unknown, so the
+  // level moves up by the smallest such sum and the slack keeps the difference to the largest.
+  function automatic void police_sync(int r, int unsigned policed_now);
+    longint wires[$];
+    longint low_sum;
+    longint high_sum;
+    longint total;
+    longint depth[2];
+    int dropped;
+    int open;
+    open = pol_open_wire[r].size();
+    dropped = int'(policed_now) - int'(rule_policed[r]) - pol_open_drops[r];
+    if (dropped < 0 || dropped > open) begin
+      police_sync_errors++;
+      $display("model: RULE_POLICED[%0d] reads %0d with %0d drops known and %0d open checks", r,
+               policed_now, rule_policed[r] + pol_open_drops[r], open);
+      return;
+    end
+    wires = pol_open_wire[r];
+    wires.sort();
+    low_sum = 0;
+    high_sum = 0;
+    total = 0;
+    foreach (wires[i]) begin
+      total += wires[i];
+      if (i < dropped) low_sum += wires[i];
+      if (i >= open - dropped) high_sum += wires[i];
+    end
+    police_advance(r, now);
+    depth[0] = pol_sigma[r];
+    depth[1] = PEAK_DEPTH * ONE_BYTE;
+    for (int b = 0; b < 2; b++) begin
+      if (!pol_open_capped[r][b]) begin
+        pol_level[r][b] += low_sum * ONE_BYTE;
+        if (pol_level[r][b] > depth[b]) pol_level[r][b] = depth[b];
+        pol_slack[r][b] -= total * ONE_BYTE;
+        if (pol_slack[r][b] < 0) pol_slack[r][b] = 0;
+        pol_slack[r][b] += (high_sum - low_sum) * ONE_BYTE;
+      end
+      pol_open_capped[r][b] = 0;
+    end
+    pol_open_drops[r] += dropped;
+    pol_open_wire[r].delete();
+  endfunction
+
+  // The frame of an open check left on none of its outputs, so the policer dropped it
+  function automatic void police_open_dropped(int e);
+    int r;
+    r = eithers[e].police_rule;
+    count[16*eithers[e].port+CLS_DROP]++;
+    rule_policed[r]++;
+    policed_total++;
+    rule_bytes[r] -= eithers[e].police_length;
   endfunction
 
   // Whether a check of rule r at cycle t can be called, and which way. Used by tests that
@@ -511,7 +661,8 @@ module crs_ref_model;
     pass = level[0] > 0 && level[1] > 0;
     sure = pass;
     for (int b = 0; b < 2; b++) begin
-      high = level[b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] + police_unsettled(r, t);
+      high = level[b] + pol_slack[r][b] + (REFILL_CYCLES + HEADER_SLACK) * rate[b] +
+          police_unsettled(r, t);
       if (pass && level[b] - REFILL_CYCLES * rate[b] <= 0) sure = 0;
       if (!pass && high <= 0) sure = 1;
     end
@@ -794,6 +945,7 @@ module crs_ref_model;
     end
     history.delete();
     history_stamp.delete();
+    history_overwrites = 0;
     node_known.delete();
     node_stamp.delete();
     proxy_seq_down.delete();
@@ -833,7 +985,16 @@ module crs_ref_model;
     next_group = 1;
     resets = 0;
     age_ambiguous = 0;
+    age_margin = 40;
     police_ambiguous = 0;
+    police_open_on = 0;
+    police_frame_wire = 0;
+    police_decided_pass = 0;
+    police_decided_drop = 0;
+    police_open_frames = 0;
+    police_unresolved = 0;
+    police_min_frame_cycles = 0;
+    police_sync_errors = 0;
     rule_race_mixed = 0;
     now = 0;
     queue_drops_allowed = 0;
@@ -912,16 +1073,22 @@ module crs_ref_model;
 
   // AGING
   // Stamps are kept in ticks, so the forget point is known only to within one
-  // tick. A lookup inside that span is counted and taken as still live.
-  localparam longint AGE_MARGIN = 40;
+  // tick. A lookup inside that span is counted and taken as still live. The
+  // margin covers the cycles between a byte the testbench sees and the op that
+  // acts on it.
+  longint age_margin;
 
   function automatic bit aged_out(longint stamp, int forget, bit note = 1);
     longint age;
     longint span;
     age  = now - stamp;
     span = longint'(forget) * longint'(tick_cycles);
-    if (age >= span + AGE_MARGIN) return 1;
-    if (note && age > span - longint'(tick_cycles) - AGE_MARGIN) age_ambiguous++;
+    if (age >= span + age_margin) return 1;
+    if (note && age > span - longint'(tick_cycles) - age_margin) begin
+      age_ambiguous++;
+      $display("model: lookup at cycle %0d of an entry updated at %0d, forget time %0d cycles",
+               now, stamp, span);
+    end
     return 0;
   endfunction
 
@@ -1015,6 +1182,59 @@ module crs_ref_model;
     return placement[kind].stash.size();
   endfunction
 
+  // HISTORY SETS
+  // The candidate rows of a source in the four ways make its set. A new source whose set holds
+  // four way entries and a full stash, all live, overwrites the oldest of them. Only sources
+  // that share all four rows are counted, so a set that other sources enter in some ways may
+  // overflow in the design before the model sees it.
+  localparam int HIST_ROW_BITS = 8;
+  localparam int HIST_SET_ENTRIES = 4 + STASH_ENTRIES;
+
+  bit [31:0] history_rows[bit [47:0]];
+  int history_overwrites;
+
+  function automatic bit [31:0] history_set(bit [47:0] source);
+    bit [31:0] rows;
+    if (history_rows.exists(source)) return history_rows[source];
+    for (int w = 0; w < crs_table_hash_pkg::WAYS; w++)
+      rows[8*w+:8] = 8'(crs_table_hash_pkg::table_row(source, w, HIST_ROW_BITS));
+    history_rows[source] = rows;
+    return rows;
+  endfunction
+
+  function automatic void history_make_room(bit [47:0] source);
+    bit [31:0] rows;
+    bit [47:0] oldest;
+    longint first;
+    longint second;
+    int live;
+    rows = history_set(source);
+    live = 0;
+    first = 64'h7FFF_FFFF_FFFF_FFFF;
+    second = first;
+    foreach (history[mac]) begin
+      if (mac == source || history_set(mac) != rows) continue;
+      if (aged_out(history_stamp[mac], hist_forget, 0)) continue;
+      live++;
+      if (history_stamp[mac] < first) begin
+        second = first;
+        first  = history_stamp[mac];
+        oldest = mac;
+      end else if (history_stamp[mac] < second) second = history_stamp[mac];
+    end
+    if (live < HIST_SET_ENTRIES) return;
+
+    // Ages are whole ticks, and equal ages leave the choice free
+    if (second - first < longint'(tick_cycles) + 2 * age_margin) begin
+      age_ambiguous++;
+      $display("model: the two oldest entries of a full history set are too close in age");
+    end
+    history.delete(oldest);
+    history_stamp.delete(oldest);
+    history_overwrites++;
+    count[STASH_OVF]++;
+  endfunction
+
   // HISTORY
   function automatic bit [15:0] distance(bit [15:0] seq, bit [15:0] base);
     /*verilator no_inline_task*/
@@ -1027,6 +1247,7 @@ module crs_ref_model;
     bit [15:0] d;
     bit [15:0] shift;
     history_age(source);
+    if (!history.exists(source)) history_make_room(source);
     history_stamp[source] = now;
     if (!history.exists(source)) begin
       entry.base = seq - 16'd63;
@@ -1179,6 +1400,7 @@ module crs_ref_model;
 
     if (!(mode_window || rule_window) || discard_next[port]) begin
       header_decide(port, head, cycle);
+      if (flight[port].police_open) police_open_record(port);
       return;
     end
 
