@@ -61,7 +61,7 @@ Units
      - ``crs_sup_tx``, ``crs_host_mux``, ``crs_sup_rx``, ``crs_sup_rx_merge``
      - round timing, frame building, injection into the host input, reception into ops
    * - Registers
-     - ``crs_csr``, ``crs_csr_rule_counters``
+     - ``crs_csr``, ``crs_csr_counters``
      - AXI4-Lite slave, configuration, rule and policer staging, table window, counters, interrupts,
        tick
    * - Primitives
@@ -126,7 +126,10 @@ the cycle after issue.
 
 A node or proxy table read addresses one way and row in stage 1 instead of the hashed rows, takes
 the merged entry in stage 2 (RAM, write buffer and stash) and formats the ten ``TBL_DATA`` words in
-stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A history read is handed to the
+stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
+way, because the table shows a slot through the select of its lookup result, and the RAM read
+then goes unused. The supervision op registers, the table window registers and the record of the
+provisional proxy load only for their own ops, so each bank sits behind a clock gate. A history read is handed to the
 history as a ``CRS_HOPK_NONE`` request with its read flag set, and its answer comes back five cycles
 after issue. Only one read is in flight, because the register slave holds ``TBL_CMD.busy`` until the
 answer.
@@ -141,7 +144,10 @@ interlink frame and confirmed or removed by that frame's end op.
 An issue slot in which no op is granted still counts as an issue, so ops and these idle slots keep
 one parity and the history sees at most one request every other cycle. Each idle slot goes to the
 history as a ``CRS_HOPK_NONE`` request and to the node and proxy tables as a relocation slot. Both
-tables have an 8-entry stash in flops that every lookup searches beside the ways. An insert takes a
+tables have an 8-entry stash in flops that every lookup searches beside the ways. A stash entry
+is written only by an op that puts an entry there and by a relocation swap, so the MAC and data of
+each entry sit behind a clock gate of their own (``crs_clock_gate``) that opens only for those
+writes, and the flops need no hold mux. The walk's hold of MACs is gated the same way. An insert takes a
 free or stale candidate first (lowest way first), then a stash entry, and is refused only when both
 are full. A relocation moves one stash entry per idle slot into a free or stale candidate, or swaps
 it with the live entry of one candidate way, which then waits in the stash. That is one cuckoo step
@@ -173,11 +179,37 @@ entry over twice or not at all. Learning, confirmation, removal and the sweep go
 entry they change during the walk may or may not be handed over.
 
 A proxy handed over early in a walk can age out, lose its slot to another MAC and be learned again
-into a row the walk has not reached, or into the stash. To avoid handing it over twice, the proxy
-table keeps one skip flop per slot (1,024 for the ways and 8 for the stash). An insert sets the flop
-of the slot it writes, relocation carries it with the entry, and the walk leaves flagged slots out.
-Every flop is cleared when a walk starts, so a proxy learned during a walk is first handed over in
-the next one. The node table is never walked and has no skip flops.
+into a row the walk has not reached, or into the stash. To avoid handing it over twice, each proxy
+entry carries a walk mark in the table RAM (a set bit and the parity of the walk during which the
+entry was learned), and the walk leaves out entries marked with its own parity. The marks follow
+these rules:
+
+* An insert while a walk runs stores the mark set, with the walk's parity. An insert outside a walk
+  stores it clear.
+* Every other write (refresh, confirmation, relocation, a swap into the stash) keeps a set mark
+  only while its parity is that of the latest walk, and stores it clear otherwise.
+* A walk start clears the stash marks, through one valid bit per stash entry, and the mark held
+  for the provisional proxy, so a confirmation after the next walk start stores it clear.
+* Before the walk takes a row, it clears every set mark of the previous walk's parity in that row.
+  It posts one clear per read through the write buffer, in the cycle after the read and only when
+  no op posts in that cycle, and reads the row again until no such mark is left.
+
+A one-bit parity aliases two walks later, so a mark must not outlive the walk after the one that
+set it. A mark of walk n is written only while walk n is the latest walk. When walk n + 1 starts,
+every such mark sits in a way entry, in the write buffer, or in an op between its read and its
+write. Ops drop it when they write, and the stash and the provisional record lose it at the start.
+Walk n + 1 reads every row, relocation writes only rows it has not reached, and a row is taken only
+once it is clean, so no mark of walk n is left in a row behind the walk. Any later write into such
+a row stores a mark of walk n + 1 or none. Hence no mark of walk n is left when walk n + 2 starts.
+
+The clear is ordered after every write its read saw and before every later write, so it never
+undoes an update, and an op that read the entry before the clear drops the old mark itself. A row
+with marks costs one more read per mark, and marks occur only on entries learned during the
+previous walk. The unit test ``walk_marks`` runs six walks with a proxy relearned into a way, one
+relearned into the stash and one confirmed two walks after its insert, and checks that every walk
+from the second on hands over each confirmed proxy exactly once. On every bench, the bound checker
+``crs_hash_table_checker`` asserts that no walk hands over a MAC twice. The node table is never
+walked and has no marks.
 
 .. list-table::
    :header-rows: 1
@@ -357,9 +389,12 @@ bits, each a single-port ``crs_ram_sp`` on one fakeram7_256x32 macro with 24 bit
   which costs the reader two cycles per page, or three to five when it runs close behind its writer
   or alloc writes hold the port, against a read rate of about 2.7 times the line rate.
 * Walks. A held frame dropped for its error, and a frame kept for a resend once it has left whole,
-  hand their pages back by walking the chain. Each link is fetched in the cycle the previous one
-  returns, so a walk frees one page per cycle while no alloc write is waiting. The reader starts its
-  next frame when the walk ends.
+  hand their pages back by walking the chain. The reader hands the first page and the page count
+  to a walker and goes on with the next frame. The walker gives way to the reads on the link port
+  and on the page return, and keeps a link it could not use at once. Each link is fetched in the
+  cycle the previous one returns, so a walk frees one page per cycle while the ports are free. A
+  second walk waits in ``R_DROP`` until the first one ends, which needs a dropped or kept frame to
+  follow another within one walk, at most 25 pages.
 * Frame links. Each class queue keeps its head, its tail and the link of its head frame in
   registers. A frame joining behind the head alone goes into the link register, and only a frame
   joining further back is written to the RAM, in the next cycle. A dequeue takes the new head from
@@ -367,6 +402,42 @@ bits, each a single-port ``crs_ram_sp`` on one fakeram7_256x32 macro with 24 bit
   RAM write. Joins come at most three cycles in four, so the fetch waits no more than three cycles.
   Until it returns the reader starts no frame of that class, and while the express queue waits no
   normal frame either, which keeps the strict priority.
+
+Frame choice
+~~~~~~~~~~~~
+
+The reader chooses the next frame only once the frame ahead has left the output. The strict
+priority then holds at the wire and not only at the queue.
+
+* The editor lowers ``s_ready`` from the cycle after it takes a frame's last word until the cycle
+  after that frame's last beat is accepted. It starts with ``s_ready`` low after reset and raises
+  it once the reset beat is accepted.
+* The reader dequeues a head frame only in ``R_IDLE``, with every FIFO credit back and ``s_ready``
+  high. With the FIFO empty, ``s_ready`` low can only mean that the editor still holds a frame's
+  tail. The choice falls one cycle after the last beat at the earliest.
+* A resend follows its cut copy from the same reader state, with no choice between them. Its words
+  wait in the FIFO until the cut copy has left.
+
+Between two frames the output then idles for the descriptor read, the first data read and the
+editor. The egress unit testbench (``crs_egress_tb``, run by ``make test``) sees 7 to 20 idle
+cycles from a last beat to the next first beat when a frame is waiting, and up to 83 in its priority
+tests, where a second dropped frame waits for the walker. These cycles cost no line rate. A MAC spends 64 cycles on
+preamble, FCS and gap after every frame, and even an output with no gap has 64 spare cycles in the
+224 of a 60-byte frame at line rate. The express bound covers them as well, because the 1,566 bytes
+of one normal frame in ``theta_out`` include that overhead.
+
+The specification gives a frame 48 cycles from its byte 23 to be queued when it cuts through, and
+96 cycles from its last byte when it is held. Both are about twice the pipeline's worst case:
+
+* Cut-through. The header op is raised 2 cycles after byte 23, waits at most 8 cycles for its turn
+  (the op in flight and three header ops ahead of a host op), and its decision reaches the ingress 7
+  cycles after issue. The first word then waits at most 3 cycles for its slot and passes the
+  ingress and crossbar registers, and the frame joins in the cycle the word arrives, 22 cycles
+  after byte 23 at most.
+* Held. An input sends one word to one output every four cycles from the decision on. Behind a
+  host that sends a byte per cycle the last word therefore leaves as long after the last byte as
+  the decision came after byte 0, at most 23 + 17 cycles, and joins 5 cycles later, 45 cycles after
+  the last byte. At line rate the input is the slower side and the lag is a few cycles.
 
 Calendar
 --------
@@ -492,8 +563,8 @@ Registers
 The register slave (``crs_csr``) holds one write and one read in flight. Address and data are
 registered as they are accepted, and the write is applied in the next cycle, merged with the old
 value under ``wstrb``. A read is sampled into ``rdata`` in the cycle after its address is held, so
-the read mux over plain registers, counters and windows ends in a flop and no decode sits on the
-AXI4-Lite outputs.
+the read mux over plain registers and windows ends in a flop and no decode sits on the AXI4-Lite
+outputs. A counter read waits for its op in the counter engine (see `Counters`_).
 
 Rules and policers are written through staging flops in ``crs_csr`` and reach the classifier on
 these signals:
@@ -525,18 +596,68 @@ The table window sets ``busy`` and ``tbl_req_valid`` together. ``tbl_req_valid``
 Counters
 ~~~~~~~~
 
-* Every event vector bit is registered once, then drives its own 32-bit incrementer. The top
-  builds the 112-bit vector from the ingress, lookup, queue and editor slices, with the
-  classifier's per-port drops at ``16p + 7``.
-* The 96 rule counters (3,072 flops) sit in ``crs_csr_rule_counters``. The lookup sends at most one
-  header event and one end-of-frame event per cycle, so one incrementer for frames, one for
-  policer drops and one 12-bit-input adder for bytes serve all 32 rules. Each is a 32:1 read,
-  an add and a write back in one cycle, after one register stage on the event. A header event
-  writes the policer-drop counter too, adding 0 when the frame was not dropped.
-* The counter flops are not reset. Each rule has a live bit for frames and policer drops and one
-  for bytes, cleared by reset and set by the first update. A counter whose live bit is clear reads
-  0 and its first update adds to 0, so only 64 flops carry a reset.
-* The AXI4-Lite read of a rule counter uses a 32:1 mux per counter kind and a 3:1 word select.
+The event counters and the rule counters live in one fakeram7_256x32 in ``crs_csr_counters``. Word
+``n`` holds event counter ``n`` and word ``128 + 4r + k`` holds counter ``k`` of rule ``r`` (frames,
+bytes, policer drops). That is 96 event words and 96 rule words, and the other 64 words are never
+touched. Events do not go to the RAM directly. Each used word has a small pending count in flops,
+and a sweep merges the pending counts into the RAM.
+
+* Every event vector bit is registered once and counts into a 9-bit pending count. The top builds
+  the 112-bit vector from the ingress, lookup, queue and editor slices, with the classifier's
+  per-port drops at ``16p + 7``.
+* The rule hit and byte events from the lookup are registered once as well. A hit counts into the
+  rule's 8-bit frame count and, when policed, its 8-bit policer-drop count. A byte update adds its
+  length into the rule's 20-bit byte count through one shared adder, because at most one byte
+  update comes per cycle.
+* A sweep op takes two cycles. In the first the RAM reads the word, and the pending count is copied
+  into the op and restarted from the event of that cycle. In the second the RAM word plus the copy
+  is written back. The sweep walks the 192 used words in address order, one op per word.
+* A register read of a counter reads its RAM word between two sweep ops and copies the pending
+  count without changing it. The sum goes to ``rdata`` in the next cycle, while the next sweep op
+  already reads the RAM. No merge is in flight when a read starts, so the RAM word and the pending
+  count always belong together. The read waits at most for the end of a sweep op and answers 3 or
+  4 cycles after acceptance, one or two cycles later than other reads.
+* The RAM is not reset. The first pass after reset writes every used word with its pending count,
+  one word per cycle and without a read. A register read in that pass adds the RAM word only when
+  the pass has already written it.
+* Unused event indices are answered 0 by the read decode in ``crs_csr`` without a RAM read.
+
+The sweep order is fixed. Up to 96 event lines can pulse in every cycle while the RAM completes one
+merge every two cycles, so no priority order keeps up with the sum of the events, and the bound has
+to come from the period in which every word is visited. A fixed order gives that period with no
+comparators. The pending widths follow from the worst case below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Worst case
+   * - register reads between two sweep ops
+     - 1, and at least two sweep ops between two reads, because the next read reaches the counters
+       at the earliest four cycles after the previous one read the RAM, when the second sweep op
+       since then is in its write cycle
+   * - cycles between two merges of one word by the sweep
+     - 480 (192 sweep ops of two cycles and 96 read cycles)
+   * - first pass after reset
+     - 256 cycles (192 writes and at most 64 read cycles)
+   * - cycles from a word's write in the first pass to its first merge
+     - 484. For the word at step ``j`` that is the other ``191 - j`` writes with one read cycle per
+       three writes, then ``j + 1`` sweep ops with one read cycle per two ops, at most 482
+   * - events of one line between merges
+     - 484, one per cycle, in a 9-bit count (511)
+   * - rule hits or policer drops between merges
+     - 242, one every other cycle, in an 8-bit count (255)
+   * - rule bytes between merges
+     - 242 frames of at most 4,095 bytes (the width of the length field), 990,990, in a 20-bit
+       count (1,048,575)
+
+The checker ``crs_csr_counters_checker`` keeps its own unbounded count of every word's events since
+its last merge. It asserts that the count taken by a sweep op or added by a register read equals
+it, that it never passes the word's capacity, that no word waits more than 484 cycles, that the
+first pass ends within 256 cycles, and the two facts the bound rests on: rule hits and byte updates
+never come in consecutive cycles, and register reads of the RAM are at least four cycles apart. The
+unit bench (``dv/unit/counters``) drives every event line in every cycle with back-to-back
+register reads and checks every read against its own counts.
 
 Interrupts
 ~~~~~~~~~~
@@ -569,6 +690,9 @@ Memories
    * - page links, frame links
      - 4 x 256 x 8 each
      - one fakeram7_256x32 each per output
+   * - event and rule counters
+     - 256 x 32, 192 words used
+     - one fakeram7_256x32
    * - ingress buffers, free page maps
      - flops
      -
@@ -577,3 +701,31 @@ Every array over 4,096 bits goes through ``crs_ram_sp``, which tiles the ASAP7 f
 link RAMs are smaller and set ``FORCE_MACRO``, because 2,048 bits of flops with their read
 multiplexer take more area than one fakeram7_256x32 (8.36 x 42.0 um). The models in ``rtl/macros``
 are our own behavioral models of those macros for simulation.
+
+Layout
+------
+
+The whole block is too large for a layout on our machines, so ``make pnr`` routes one unit at a
+time (``TOP=crs_xbar RTL_LIST=rtl/crs_redbox.f`` and so on). Every unit runs from the same
+``syn/config.mk`` and ``syn/constraints.sdc``, and each is timed as it would sit in the block.
+
+* The ports are timed against a virtual clock ``io_clk`` of the same 3.0 ns period. Inputs have a
+  maximum delay of 900 ps and a minimum of 100 ps, and outputs 900 ps and 0 ps.
+* The flops of the neighbouring units hang on the same clock tree as the unit under layout, so they
+  launch and capture late by their own insertion delay. ``io_clk`` carries this as 50 ps of source
+  latency, which is below the fast-corner insertion of the smallest routed tree (57 ps in the
+  editor). Input hold is then pessimistic at both corners. Timed from the ideal clock edge
+  instead, 291 input-to-flop endpoints of the crossbar needed hold buffers, and clock tree
+  synthesis stopped at the resizer's buffer limit.
+* Both clocks carry 50 ps of uncertainty for setup and hold.
+* The core is square at 25% utilization, because the egress queue's fakeram7_2048x39 macros are
+  166.6 um tall and do not fit the core that 40% gives.
+
+Hold is repaired after clock tree synthesis and after global routing. ``make synth`` times the
+netlist with ideal clocks and data pins only, so its hold figure is a guide and the routed figure
+decides.
+
+``make gates`` runs each unit that has a bench in ``dv/gates`` on its routed netlist in Icarus,
+side by side with the RTL and from X. Control outputs must be known from the first cycle after
+reset and equal to the RTL's in every cycle, and data outputs must be equal wherever their valid is
+set. The fakeram7 macros of the netlist run on the models in ``rtl/macros``.

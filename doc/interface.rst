@@ -475,7 +475,9 @@ A new source takes a free or stale slot among its four candidates, the lowest wa
 oldest goes to the stash. When the stash is full too, its oldest entry is overwritten, counted
 ``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. Every
 header test or commit that writes an entry updates its age. An entry whose last update is
-``HIST_FORGET`` ticks or more in the past is forgotten.
+``HIST_FORGET`` ticks or more in the past is forgotten. A frame's header test takes place within 40
+cycles after its byte 23 is accepted, and its commit or clear within 64 cycles after its last byte,
+like the policer check and debit of the same frame.
 
 Each header and end-of-frame op has one time, the number of ticks up to and including the second
 cycle after it issues. It measures every age against that time and stamps what it writes with it. This holds for an entry whose write
@@ -555,8 +557,9 @@ Egress queues
 -------------
 
 Each output has 16 KiB of buffer in 256 pages of 64 bytes, split into an express queue and a normal
-queue. Express goes before normal, without preemption. Frames from one input in one class leave an
-output in their arrival order. The order of frames from different inputs is free.
+queue. Express goes before normal, without preemption (see `Strict priority`_). Frames from one
+input in one class leave an output in their arrival order. The order of frames from different
+inputs is free.
 
 * A frame joins its class queue at its first word and cuts through, unless it must be complete
   before it leaves. Those are host frames (at every output) and interlink frames that gain a tag
@@ -575,6 +578,27 @@ output in their arrival order. The order of frames from different inputs is free
   pages reserved for it, so it keeps at least the maximum frame size. A frame that fits in those
   pages leaves whole and good, even past the maximum frame size. A cut-through frame then
   leaves truncated with ``tuser`` set, and a held frame is dropped.
+
+Strict priority
+~~~~~~~~~~~~~~~
+
+An output chooses its next frame no earlier than the cycle in which the last beat of its previous
+frame, or of its reset beat, is accepted (``tvalid``, ``tready`` and ``tlast`` high). If an
+express frame for that output is queued in that cycle, the next frame is an express frame.
+Otherwise the next frame may be of either class. A frame sent again after a prediction mismatch
+(see `Egress editing`_) follows its cut copy with no choice in between.
+
+A frame counts as queued at an output no later than:
+
+* 48 cycles after its byte 23 is accepted at its input, when it cuts through;
+* 96 cycles after its last byte is accepted at its input, when it is held until complete.
+
+Every frame, held or not, is admitted or refused within the first bound. A frame refused at
+admission is never queued. The bounds are upper bounds only, and a frame may be queued earlier.
+
+A normal frame that starts at an output is therefore in error when an express frame for that
+output was queued by the cycle in which the previous frame's last beat was accepted and has not
+started yet.
 
 Egress editing
 --------------
@@ -756,7 +780,10 @@ Registers
 
 Byte addresses on ``s_axil``. Address bits 1:0 are ignored. Every register is 32 bits wide and
 unused bits read 0. A write takes effect, and a read is sampled, in the cycle after the transfer is
-accepted. A counter or status bit shows an event two cycles after it happens. ``wstrb`` is
+accepted. A counter or status bit shows an event two cycles after it happens. A read answers two
+cycles after it is accepted, except a read of a ``COUNTER``, ``RULE_FRAMES``, ``RULE_BYTES`` or
+``RULE_POLICED`` register other than an unused counter index, which answers three or four cycles
+after it is accepted, with its value sampled as for any other read. ``wstrb`` is
 honoured per byte. An unmapped address, or a write to a read-only register, answers SLVERR and
 changes nothing (a read of an unmapped address returns 0).
 

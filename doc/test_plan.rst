@@ -10,7 +10,9 @@ input mux and the supervision receivers share a unit testbench (``crs_sup_tb``),
 frame byte against the frame format of the specification and every round start against the ticks.
 The lookup engine has a unit testbench (``crs_lookup_tb``) for the supervision op, the table reads
 and the proxy walk, which the top level reaches only through units built beside it. It computes
-table slots with its own copy of the specification's hash. Every bench runs from random
+table slots with its own copy of the specification's hash. The counters of the register block have
+a unit testbench (``crs_counters_tb``) that pulses event lines and rule events at the highest rate
+the interfaces allow and checks every counter read against its own event counts. Every bench runs from random
 initial state with all bound checkers on, and tshark checks every output pcap.
 
 Expected values come from the reference model, the ring model or the specification, never from the
@@ -58,7 +60,8 @@ Features and their tests
        ``top table_window``
    * - proxy walk for supervision rounds (Supervision, Sending)
      - ``lookup proxy_walk``, ``lookup walk_relearn`` (a proxy that ages out and is learned again
-       during a walk is handed over once)
+       during a walk is handed over once), ``lookup walk_marks`` (six walks after relearning into
+       a way and into the stash and a confirmation two walks late, each proxy once per walk)
    * - host supervision frames to A and B only (Host frames)
      - ``lookup host_sup``
    * - egress queues (Egress queues)
@@ -101,6 +104,9 @@ Features and their tests
    * - classifier (Classifier, Rule counters)
      - ``top cls_fields``, ``top cls_priority``, ``top cls_actions``, ``top cls_commit_traffic``,
        ``top cls_random``, ``top cls_registers``
+   * - counters at the highest event rate, reads in the first cycles after reset, byte counter wrap
+       (Counters, Rule counters, Requests that meet)
+     - ``counters stress``, ``counters reset``, ``counters wrap``
    * - policers (Policers)
      - ``top cls_policer``, ``top cls_actions``, ``top cls_registers``, ``top cls_random_police``
    * - requests that meet, reset inside the init walk, a whole buffer taken, full express queues
@@ -112,6 +118,8 @@ Features and their tests
    * - express latency bound (Express latency bound)
      - ``top express_latency``, ``top express_latency_60``, ``top express_priority`` (strict
        priority)
+   * - counters under load, read in time and across reset (Counters, Registers, Clock and reset)
+     - ``top counters_storm``, ``top counters_reset``
 
 Supervision in the top testbench
 --------------------------------
@@ -271,10 +279,46 @@ frame back in steps of 100 cycles until the model can call its policer check for
 its byte 23 can arrive. Every frame's outputs and every rule counter are then compared with the model.
 
 ``express_priority`` loads the host output three times over with normal frames from A, B and the
-interlink and puts express frames in between. An express frame could have left an idle output 96
-cycles after its byte 0, so it was queued by then. From that cycle until it starts, only express
-frames may start at its output. One normal frame started in that span fails the test, and so does a
-run in which fewer than three express frames found the output busy.
+interlink and puts express frames in between. Each express frame counts as queued 48 cycles after
+its byte 23 when it cuts through, and 96 cycles after its last byte when it is held (Strict
+priority). A normal frame fails the test when an express frame for its output was queued by the
+cycle in which the frame before it ended there and started after it. A run in which fewer than
+three express frames found the output busy fails too.
+
+Counters in time
+----------------
+
+The testbench logs every change of a model counter with the cycle of the input handshake that made
+it, and checks a counter read against that log once the log has passed the read. A read is
+sampled in the cycle after it is accepted, and a counter shows an event two cycles after the event,
+so the value read must lie between two model counts:
+
+* the events that had certainly happened, those whose window ended at least three cycles before
+  the read was accepted;
+* the events that may have happened, those whose handshake came no more than four cycles after
+  it. The extra cycles cover a frame over 1,536 bytes, which is truncated a few beats before its
+  tlast.
+
+The specification gives windows for the policer check (40 cycles after byte 23) and the debit (64
+cycles after the last byte) only, so we take those for the other counters of the header op
+(``RX_FRAMES``, the drop and duplicate counters, ``BEHIND``, ``NO_TARGET``, ``PROXY_REFUSED``,
+``RULE_FRAMES``, ``RULE_POLICED``) and of the end (``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_RUNT``,
+``RX_TRUNC``, ``TWIN_LOSS``, ``NODE_REFUSED``, ``RULE_BYTES``). The output counters, ``STASH_OVF``,
+``SUP_TX`` and ``SUP_RX`` have no time at all, so their reads are only checked never to fall. Every
+counter read is also checked never to fall below an earlier read of the same counter.
+
+``counters_storm`` sends runts (runs of up to 220 one-byte runts among them), bad-FCS, size-error
+and truncated frames on all four inputs back to back at one byte a cycle, among frames that a
+passing policer, a policer never written, a drop rule, an empty egress mask and a catch-all rule
+count. The outputs are always ready and carry at most about two thirds of the bytes, so no queue
+fills and the model calls every duplicate. A second round runs with ``MODE.redbox_on`` clear. Counters are read
+all the time, a third of the reads on the busiest ones, and at the end every event counter and
+rule counter word is compared with the model. The test fails when the stimulus did not change six
+counter words in one cycle, one word in 40 cycles running, or every kind of event it aims at.
+``counters_reset`` resets the block in the middle of such traffic and reads every counter word
+from the first cycle after reset, through the init walk, until 700 cycles later. Every read before
+``tready`` rises must be 0, and the host's discarded first frame may count from the rise of
+``tready``. Counter wrap at 32 bits takes 2^32 events and is not tested.
 
 Queue admission
 ---------------
@@ -368,6 +412,13 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_table_write_while_busy``
      - ``crs_csr_checker``
      - ``TBL_CMD`` is written while a table read is busy
+   * - ``c_read_written_in_init``, ``c_read_unwritten_in_init``
+     - ``crs_csr_counters_checker``
+     - a counter read in the first pass after reset finds its RAM word written, and not yet written
+   * - ``c_take_with_event``, ``c_bytes_take_with_update``
+     - ``crs_csr_counters_checker``
+     - a pending count is taken in a cycle with an event of its own, on an event line and on a rule's
+       bytes
    * - ``c_host_pause_in_frame``
      - ``crs_redbox_cover``
      - the host input has paused 1,000 cycles inside a frame while an output sends (review case 2)
@@ -383,6 +434,10 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_node_move``, ``c_proxy_move``
      - ``crs_lookup_checker``
      - a relocation moves a node or proxy entry from the stash into a way
+   * - ``c_third_walk``, ``c_stash_step``
+     - ``crs_hash_table_checker``
+     - a third proxy walk starts, so a walk parity comes round again, and a walk hands over a proxy
+       from the stash
    * - ``c_walk_step``
      - ``crs_egress_queue_checker``
      - the reader steps through the page links of a frame it drops while pages are returned
