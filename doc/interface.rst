@@ -480,10 +480,10 @@ cycles after its byte 23 is accepted, and its commit or clear within 64 cycles a
 like the policer check and debit of the same frame.
 
 Each header and end-of-frame op has one time, the number of ticks up to and including the second
-cycle after it issues. It measures every age against that time and stamps what it writes with it. This holds for an entry whose write
-is still in the pipeline as for one in the table, so with ``HIST_FORGET`` at 1 an op finds an entry
-forgotten as soon as one tick separates its count from the count of the op that last wrote the
-entry, however closely the two ops follow each other.
+cycle after it issues. It measures every age against that time and stamps what it writes with it.
+This holds for an entry whose write is still in the pipeline as for one in the table, so with
+``HIST_FORGET`` at 1 an op finds an entry forgotten as soon as a tick separates its time from the
+time of the op that last wrote the entry, however closely the two ops follow each other.
 
 An insert sees the table as every op issued before it has left it, ages included, however closely
 it follows them. Two new sources of one set that commit in back-to-back ops therefore never take the
@@ -996,8 +996,8 @@ Time values are kept as 16-bit tick stamps, so a forget time or interval must be
 ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
 has removed it yet. History entries keep one more stamp bit, and the history sweep visits every row
 at least once in 61,440 cycles with the ring ports at line rate, so a history entry never reads as
-live again. A node or proxy entry that its sweep had not reached within 65,536 ticks of its last update
-would read as live again. Their sweep pass takes a few thousand cycles at line-rate load, so this
+live again. A node or proxy entry that its sweep had not reached within 65,536 ticks of its last
+update would read as live again. Their sweep pass takes a few thousand cycles at line-rate load, so this
 cannot happen with ``TICK`` at 1,024 cycles or more. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
 
 Command registers
