@@ -765,6 +765,110 @@ module crs_lookup_tb;
     end
   endtask
 
+  // Proxies learned during a walk carry its mark, which the next walk clears row by row. In that
+  // next walk, a refresh of each marked proxy is raced against the clear of its row: the walk is
+  // held at a proxy in the row just before, and released a few cycles before or after the refresh
+  // starts, a different offset for each pair. The walk after that runs without traffic and must
+  // hand over every confirmed proxy exactly once.
+  task automatic test_walk_race();
+    localparam int ROW_BITS = `CRS_PROXY_ROW_W;
+    localparam int PAIRS = 14;
+    localparam int FIRST_OFFSET = -6;
+    logic [47:0] anchor;
+    logic [47:0] holder[PAIRS];
+    logic [47:0] target[PAIRS];
+    logic [47:0] stable[$];
+    logic [47:0] mac;
+    int seen[logic [47:0]];
+    int done_before;
+    int pair;
+
+    // anchor in row 4, holders every 16 rows from 24, targets one row after their holder
+    anchor = '0;
+    while (anchor == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (row_of(mac, 0, ROW_BITS) == 4) anchor = mac;
+    end
+    for (int n = 0; n < PAIRS; n++) begin
+      holder[n] = '0;
+      target[n] = '0;
+      while (holder[n] == '0) begin
+        mac = {16'h0200, 32'($urandom)};
+        if (row_of(mac, 0, ROW_BITS) == 24 + 16 * n) holder[n] = mac;
+      end
+      while (target[n] == '0) begin
+        mac = {16'h0200, 32'($urandom)};
+        if (row_of(mac, 0, ROW_BITS) == 25 + 16 * n) target[n] = mac;
+      end
+    end
+
+    frame(2, FAR_MAC, anchor, 16'd0, 16'h0800, 1'b0);
+    foreach (holder[n]) frame(2, FAR_MAC, holder[n], 16'd0, 16'h0800, 1'b0);
+    repeat (20) @(negedge clk);
+
+    // first walk, held at the anchor while the targets are learned
+    done_before = walk_done_count;
+    start_walk();
+    while (!(sup_proxy_valid && sup_proxy_mac == anchor)) begin
+      @(negedge clk);
+      if (walk_done_count != done_before) fail("first walk ended before the anchor");
+    end
+    foreach (target[n]) frame(2, FAR_MAC, target[n], 16'd0, 16'h0800, 1'b0);
+    repeat (20) @(negedge clk);
+    finish_walk(done_before, seen);
+    expect_walk("walk 1", seen, '{anchor, holder[0], holder[1], holder[2], holder[3], holder[4],
+                                  holder[5], holder[6], holder[7], holder[8], holder[9], holder[10],
+                                  holder[11], holder[12], holder[13]});
+
+    // second walk, each holder released against the refresh of its target
+    seen.delete();
+    done_before = walk_done_count;
+    start_walk();
+    pair = 0;
+    while (walk_done_count == done_before) begin
+      sup_proxy_ready = 1'b1;
+      #1;
+      if (pair < PAIRS && sup_proxy_valid && sup_proxy_mac == holder[pair]) begin
+        int offset = FIRST_OFFSET + pair;
+        sup_proxy_ready = 1'b0;
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(negedge clk);
+            frame(2, FAR_MAC, target[pair], 16'd1, 16'h0800, 1'b0);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(negedge clk);
+            @(negedge clk);
+            sup_proxy_ready = 1'b1;
+            #1;
+            if (!(sup_proxy_valid && sup_proxy_mac == holder[pair]))
+              fail($sformatf("walk 2 let go of held proxy %012x", holder[pair]));
+            seen[holder[pair]]++;
+            @(negedge clk);
+            sup_proxy_ready = 1'b0;
+          end
+        join
+        pair++;
+      end else begin
+        if (sup_proxy_valid) seen[sup_proxy_mac]++;
+        @(negedge clk);
+      end
+    end
+    sup_proxy_ready = 1'b0;
+    if (pair != PAIRS) fail($sformatf("walk 2 offered %0d of %0d holders", pair, PAIRS));
+    repeat (20) @(negedge clk);
+
+    // third walk, no traffic
+    stable = '{anchor};
+    foreach (holder[n]) stable.push_back(holder[n]);
+    foreach (target[n]) stable.push_back(target[n]);
+    seen.delete();
+    done_before = walk_done_count;
+    start_walk();
+    finish_walk(done_before, seen);
+    expect_walk("walk 3", seen, stable);
+  endtask
+
   // Hundreds of random MACs fill the candidate slots of some, so the stash, relocation and the
   // write buffer all take part. Every slot is then read back, and each entry must show up exactly
   // once with the fields its ops gave it, wherever it was placed.
@@ -1070,6 +1174,7 @@ module crs_lookup_tb;
       "stash_full": test_stash_full();
       "walk_relearn": test_walk_relearn();
       "walk_marks": test_walk_marks();
+      "walk_race":  test_walk_race();
       default:      fail("unknown test");
     endcase
     repeat (20) @(negedge clk);
