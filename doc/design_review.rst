@@ -267,3 +267,76 @@ the init walk) without finding a fault.
      - A joining frame is linked only behind a frame still queued, because an empty queue takes the
        new frame as its head.
      - ``top express_latency``, ``a_read_after_write`` in the queue checker
+
+Review of the counter RAM, walk marks, history ages, frame choice and clock gates
+---------------------------------------------------------------------------------
+
+The counter RAM, the proxy walk marks, exact history aging, the egress frame choice and the clock
+gates were reviewed by a designer who had not written them. We worked each case below through the
+RTL cycle by cycle and recomputed the bounds in the architecture notes. One statement of the notes
+is contradicted by a measured case. No fault of the RTL could be shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 34 20
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - The frame choice notes say the idle cycles between frames cost no line rate, because a MAC
+       spends 64 cycles after every frame. With two long dropped frames queued back to back, the
+       second waits in ``R_DROP`` for the walker, and the next good frame is offered 83 cycles after
+       the last beat (``egress priority`` seed 2), 19 cycles after a MAC would take it.
+     - documentation
+     - Open. The notes must give the exception and its bound (one walk of up to 25 pages per
+       dropped frame queued behind another), or a second walk must be taken without waiting.
+       Minimum frames are not affected. Sixty-byte good frames with four dropped 60-byte frames
+       queued between each pair, sent at a byte per cycle, are offered 8 to 20 cycles after the
+       last beat.
+     - ``egress priority`` (reports the idle range), ``egress drop_stream``
+   * - Counter RAM, no fault found. Counter reads accepted every 4 cycles, the fastest the read
+       channel allows, reach the engine every 5 cycles with two sweep ops between them, so a word
+       waits at most 480 cycles between merges and 482 after its first-pass write. One event line
+       then pends at most 484 events (9 bits), and rule hits and byte updates come every other
+       cycle at most (8 bits, and 242 x 4,095 bytes in 20 bits). Also worked: a read of a word the
+       first pass has not written, a read in the cycle after a merge write, a read and an event
+       in one cycle, reset in mid-sweep over the unreset RAM, and the 32-bit wrap.
+     - none
+     - None needed.
+     - ``counters stress``, ``counters reset``, ``counters wrap``
+   * - Proxy walk marks, no fault found. A proxy handed over in walk n, aged out and relearned
+       into a row ahead, a row behind or the stash is handed over once. Also worked: an insert in
+       the cycle a walk starts, marks of walk n in the write buffer at the start of walk n + 1,
+       an op that reads an entry before the clear and writes after it, a confirmation after the
+       next walk start, relocation into the row being read and during the stash step (both
+       held off), a swap out of a row ahead, and dead entries that keep an old mark.
+     - none
+     - None needed. The walk's time was argued from the op rate and not proven.
+     - ``lookup walk_marks``, ``lookup walk_relearn``, ``lookup proxy_walk``
+   * - History ages, no fault found. Worked: the op time taken at stage 3 against the stage 2
+       compare, bypassed entries that age one tick per stage in stages 5 to 7, a forget time of 1
+       with a tick between two ops two cycles apart, the 17-bit stamps against the 61,440-cycle
+       sweep pass, relocation giving way after 16 cycles, and the 16-bit age of a moved stash
+       entry, which is exact because only fresh entries move.
+     - none
+     - None needed. The sweep bound with table reads is not checked, as the notes state.
+     - ``history sweep_starve``, ``history forget_flight``, ``history random_reloc``
+   * - Frame choice, no fault found. Worked: the FIFO credits return on the same edge that
+       lowers ``s_ready``, so no choice falls before the last beat; the reset beat; a resend whose
+       words wait in the FIFO; an express queue fetching its head link, which holds back normal
+       frames; the walker's page counts for held and kept frames; walker and data pushes never in
+       one cycle. We followed the derivation of the queued-by figures (22 and 45 cycles against 48
+       and 96) and found no missing step.
+     - none
+     - None needed.
+     - ``egress random``, ``egress priority``, ``egress drop_stream``
+   * - Clock gates, no fault found. Every gated bank loads on exactly its gate enable, none has a
+       reset, and the flops that qualify its contents (stash live and mark bits, walk hold, the
+       provisional record, the supervision and table read stages) are reset and not gated. The
+       latch model holds the enable through the high phase, and the m22 proofs read the cell with
+       multiclock on. The classifier rule rows and policers were not reviewed, because their
+       gates had not landed.
+     - none
+     - None needed.
+     - every lookup and top test, ``dv/mutants/equivalent.sh m22``

@@ -11,6 +11,7 @@ module crs_egress_tb;
   localparam int MAX_FRAME = 1536;
   localparam int WATCHDOG_CYCLES = 4000000;
   localparam int BACKLOG_BYTES = 1600;  // keeps every admission within the quotas
+  localparam int MAC_GAP_CYCLES = 64;  // preamble, FCS and gap after a frame at line rate
 
   localparam int READY_ALWAYS = 0;
   localparam int READY_LINE = 1;
@@ -365,6 +366,16 @@ module crs_egress_tb;
     end
   endtask
 
+  // Minimum frames keep the output busy while held frames with an error, one byte a cycle as a
+  // host may send them, queue between them. Every one of these frames is dropped, so the
+  // output must still offer each good frame within the 64 cycles a MAC spends after a frame.
+  task automatic load_drop_stream(int count);
+    for (int k = 0; k < count; k++) begin
+      add_frame(0, 0, 0, 0, 1, 60);
+      for (int d = 0; d < 4; d++) add_frame(2, 0, 1, 1, 1, 60);
+    end
+  endtask
+
   // RUN
   string test;
   int seed;
@@ -409,6 +420,10 @@ module crs_egress_tb;
         mode = READY_LINE;
         load_priority(120);
       end
+      "drop_stream": begin
+        mode = READY_LINE;
+        load_drop_stream(200);
+      end
       default: begin
         $display("ERROR unknown test %s", test);
         $finish;
@@ -438,6 +453,9 @@ module crs_egress_tb;
     $display("%0d frames out, %0d held frames dropped, %0d cycles", frames_out, held_drops, cycle);
     $display("idle cycles between a last beat and the next first beat with a frame waiting: %0d to %0d",
              gap_min, gap_max);
+    if (test == "drop_stream" && gap_max > MAC_GAP_CYCLES)
+      fail($sformatf("output idle for %0d cycles with a frame waiting, over the %0d of a MAC",
+                     gap_max, MAC_GAP_CYCLES));
     if (errors == 0) $display("TEST PASSED %s", test);
     else $display("TEST FAILED %s with %0d errors", test, errors);
     $finish;
