@@ -291,9 +291,9 @@ is contradicted by a measured case. No fault of the RTL could be shown.
      - documentation
      - Open. The notes must give the exception and its bound (one walk of up to 25 pages per
        dropped frame queued behind another), or a second walk must be taken without waiting.
-       Minimum frames are not affected. Sixty-byte good frames with four dropped 60-byte frames
-       queued between each pair, sent at a byte per cycle, are offered 8 to 20 cycles after the
-       last beat.
+       Minimum frames are not affected. Good 60-byte frames mixed with four times as many dropped
+       60-byte frames, sent at a byte per cycle, are offered 8 to 20 cycles after the last beat,
+       with dropped frames taken first in over half of the gaps.
      - ``egress priority`` (reports the idle range), ``egress drop_stream``
    * - Counter RAM, no fault found. Counter reads accepted every 4 cycles, the fastest the read
        channel allows, reach the engine every 5 cycles with two sweep ops between them, so a word

@@ -67,7 +67,8 @@ Features and their tests
    * - egress queues (Egress queues)
      - ``top quota_three_max``, ``top line_rate_all``, ``top random_dense``, ``top host_stall``,
        ``top oversize_class``, ``top line_rate_pairs``, ``top line_rate_twins``,
-       ``top admission_classes``
+       ``top admission_classes``, ``egress drop_stream`` (good 60-byte frames offered within 64
+       cycles of the last beat while dropped held frames are taken before them)
    * - egress editing and prediction (Egress editing)
      - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``
    * - errors (Errors)

@@ -195,7 +195,10 @@ module crs_egress_tb;
       refused++;
       fail($sformatf("input %0d refused at admission", adm_src));
     end
-    if (rst_n && queue_ev[2]) held_drops_seen++;
+    if (rst_n && queue_ev[2]) begin
+      held_drops_seen++;
+      drops_in_gap++;
+    end
   end
 
   // SINK
@@ -207,6 +210,8 @@ module crs_egress_tb;
   bit offered;
   int gap_min;  // idle cycles from a last beat to the next first beat, with a frame waiting
   int gap_max;
+  int drops_in_gap;  // held frames dropped since the last beat
+  int gaps_after_drops;  // measured gaps in which a dropped frame went first
 
   function automatic bit frame_waiting(longint by);
     foreach (frames[f])
@@ -236,6 +241,7 @@ module crs_egress_tb;
         gap = int'(cycle - last_end);
         if (gap < gap_min) gap_min = gap;
         if (gap > gap_max) gap_max = gap;
+        if (drops_in_gap != 0) gaps_after_drops++;
       end
     end
     if (rst_n && m_tvalid && m_tready) begin
@@ -253,6 +259,7 @@ module crs_egress_tb;
           in_frame = 0;
           offered = 0;
           last_end = cycle;
+          drops_in_gap = 0;
         end
       end
     end
@@ -396,6 +403,8 @@ module crs_egress_tb;
     offered = 0;
     gap_min = 1 << 30;
     gap_max = 0;
+    drops_in_gap = 0;
+    gaps_after_drops = 0;
     last_end = 0;
     for (int s = 0; s < SOURCES; s++) begin
       current[s] = -1;
@@ -453,9 +462,15 @@ module crs_egress_tb;
     $display("%0d frames out, %0d held frames dropped, %0d cycles", frames_out, held_drops, cycle);
     $display("idle cycles between a last beat and the next first beat with a frame waiting: %0d to %0d",
              gap_min, gap_max);
+    $display("%0d frames offered after a dropped frame", gaps_after_drops);
+    if (test == "drop_stream" && gaps_after_drops < frames_out / 4)
+      fail($sformatf("only %0d of %0d frames followed a dropped frame", gaps_after_drops, frames_out));
     if (test == "drop_stream" && gap_max > MAC_GAP_CYCLES)
-      fail($sformatf("output idle for %0d cycles with a frame waiting, over the %0d of a MAC",
-                     gap_max, MAC_GAP_CYCLES));
+      fail($sformatf(
+           "output idle for %0d cycles with a frame waiting, over the %0d of a MAC",
+           gap_max,
+           MAC_GAP_CYCLES
+           ));
     if (errors == 0) $display("TEST PASSED %s", test);
     else $display("TEST FAILED %s with %0d errors", test, errors);
     $finish;
