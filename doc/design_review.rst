@@ -295,13 +295,15 @@ is contradicted by a measured case. No fault of the RTL could be shown.
        60-byte frames, sent at a byte per cycle, are offered 8 to 20 cycles after the last beat,
        with dropped frames taken first in over half of the gaps.
      - ``egress priority`` (reports the idle range), ``egress drop_stream``
-   * - Counter RAM, no fault found. Counter reads accepted every 4 cycles, the fastest the read
-       channel allows, reach the engine every 5 cycles with two sweep ops between them, so a word
-       waits at most 480 cycles between merges and 482 after its first-pass write. One event line
-       then pends at most 484 events (9 bits), and rule hits and byte updates come every other
-       cycle at most (8 bits, and 242 x 4,095 bytes in 20 bits). Also worked: a read of a word the
-       first pass has not written, a read in the cycle after a merge write, a read and an event
-       in one cycle, reset in mid-sweep over the unreset RAM, and the 32-bit wrap.
+   * - Counter RAM, no fault found. Back-to-back counter reads reach the engine at least 5 cycles
+       apart, because the next one arrives 4 cycles after the last at the earliest and then meets
+       the merge cycle of the second sweep op. A word therefore waits at most 480 cycles between
+       merges and 482 after its first-pass write, inside the 484 that sizes the 9-bit pending
+       counts. Rule hits and byte updates come every other cycle at most (8 bits, and 242 x 4,095
+       bytes in 20 bits). The stress bench reached 476 cycles, 476 events and 237 byte updates of
+       4,095. Also worked: a read of a word the first pass has not written, a read in the cycle
+       after a merge write, a read and an event in one cycle, reset in mid-sweep over the unreset
+       RAM, and the 32-bit wrap.
      - none
      - None needed.
      - ``counters stress``, ``counters reset``, ``counters wrap``
