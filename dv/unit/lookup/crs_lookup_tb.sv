@@ -816,9 +816,9 @@ module crs_lookup_tb;
     foreach (target[n]) frame(2, FAR_MAC, target[n], 16'd0, 16'h0800, 1'b0);
     repeat (20) @(negedge clk);
     finish_walk(done_before, seen);
-    expect_walk("walk 1", seen, '{anchor, holder[0], holder[1], holder[2], holder[3], holder[4],
-                                  holder[5], holder[6], holder[7], holder[8], holder[9], holder[10],
-                                  holder[11], holder[12], holder[13]});
+    stable = '{anchor};
+    foreach (holder[n]) stable.push_back(holder[n]);
+    expect_walk("walk 1", seen, stable);
 
     // second walk, each holder released against the refresh of its target
     seen.delete();
@@ -859,8 +859,6 @@ module crs_lookup_tb;
     repeat (20) @(negedge clk);
 
     // third walk, no traffic
-    stable = '{anchor};
-    foreach (holder[n]) stable.push_back(holder[n]);
     foreach (target[n]) stable.push_back(target[n]);
     seen.delete();
     done_before = walk_done_count;
