@@ -215,8 +215,23 @@ the layout of ``CRS_KEY_*``. We split the match over two stages so that each fit
 
 A commit writes value, mask and the valid bit in its own cycle and the rest of the action one cycle
 later. Because a lookup matches in stage 1 and reads the action in stage 2, both always come from
-the same version of a rule. The readback of a rule takes the action from the holding register while
-it waits, so a load right after a commit reads the new rule.
+the same version of a rule. A rule keeps only the action fields from bit 4 up, because the staging
+registers always clear bits 3:1.
+
+Rule storage is most of the unit, so we keep it lean:
+
+* Each rule has two banks, one of value, mask and valid and one of the action fields, and each
+  bank loads through its own ``crs_clock_gate``. Its flops then need no enable multiplexer, which
+  on ASAP7 costs a mux and a reset gate per flop because the library has no enable flop.
+* The gate enable is the bank's write select OR ``!rst_n``, so the bank sees the clock edges of a
+  reset and clears. The reset data (zero) is common to all banks, so synthesis builds it once.
+* The readback of a rule is an AND-OR over the decoded ``rd_index``, which maps to far fewer cells
+  than a multiplexer tree. It is not registered, because the staging registers take it two
+  cycles after the index moved.
+
+We kept the value and mask encoding for the compare. Storing "accepts 0" and "accepts 1" bits per
+key bit would make each bit's test one gate, but a value bit under a zero mask would then load back
+as 0, and a load must return the rule as it was committed.
 
 ``crs_lookup_rules`` applies the egress mask and host copy to the fixed outputs, then the mode and
 the reboot interval. The reason for a drop is the first of mode, source check, own frame, local
@@ -247,15 +262,57 @@ limits.
 * Other debits. A debit of any other policer goes through a second subtractor in the same cycle.
 * Write. A policer write sets both buckets full, less a debit of the same cycle, and a write in a
   read cycle cancels the pending refill.
-* Check. Each policer has a pass flag (both levels above zero) made from its own flops, so the
-  header check in stage 2 is a 32-way select. A check can miss a refill that lands in the same
-  cycle, which only delays a pass by one cycle.
+* Check. Each policer keeps a pass flag (both levels above zero) in a flop beside its levels. The
+  flag is worked out once for each of the three sources of a level (write, refill, debit) and
+  written with it, so the header check in stage 2 is a 32-way select. A check can miss a refill
+  that lands in the same cycle, which only delays a pass by one cycle.
+
+Each policer has two banks, each behind its own ``crs_clock_gate``:
+
+* The rate bank (``sigma``, ``rho``, ``C``) loads on a policer write only.
+* The level bank (both levels and the pass flag) loads on a write, its refill or a debit. Its data
+  is an AND-OR of the three sources with one-hot selects, in that priority. The selects are low in
+  reset and the gate is open, so the bank clears on the reset edges.
+
+Three reads cross the 32 policers, each an AND-OR over a decoded index: the refill read of the turn
+(all five fields), the debit read (both levels) and the register readback (all five). The readback
+is not registered, for the same reason as the rule readback. The readback could ride on the refill
+read if a load waited for its policer's turn, but the specification answers a load three cycles
+after acceptance, so it keeps its own read.
 
 In any window of ``t`` cycles a policer receives at most ``t/32 + 1`` refills, at most
 ``rho * (t + 32)`` bytes. Frames pass only while the level is positive, and at most one frame per
 input is passed but not yet debited. The bytes passed in the window are therefore below
 ``sigma + rho * (t + 32) + n * 1,566``, and the same holds for the peak bucket with ``P`` and ``C``.
 That is the arrival curve the specification gives for the express latency bound.
+
+The two modules synthesize as follows with ``make synth TOP=<module> RTL_LIST=rtl/crs_redbox.f``
+(ASAP7, slow corner, 3.0 ns clock). The worst path of both is the readback from ``rd_index`` to the
+output ports, which carry the input and output delays of the SDC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Clock gates
+     - Worst setup slack
+   * - ``crs_classifier``
+     - 22,869
+     - 8,578
+     - 64
+     - 717 ps
+   * - ``crs_policer``
+     - 17,938
+     - 4,239
+     - 64
+     - 627 ps
+
+In the classifier, the compare (4,096 XOR gates and the mask and reduce behind them) and the
+readback AND-OR are most of the logic beside the rule flops. In the policers, the three AND-OR
+reads and the level banks' source AND-OR are most of it, and about 3,600 buffers drive the
+decoded selects and the shared write data across the 32 banks.
 
 History pipeline
 ----------------
@@ -480,7 +537,7 @@ these signals:
    * - ``rule_rd_index``, ``pol_rd_index``
      - level, the index field of ``RULE_CMD`` or ``POL_CMD``
    * - ``rule_rd_*``, ``pol_rd_*``
-     - registered once in ``crs_lookup`` from the index
+     - combinational from the index, an AND-OR over the rows
    * - ``cfg_default_action``
      - level, ``DEFAULT_ACTION``
 

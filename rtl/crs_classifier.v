@@ -9,11 +9,13 @@ module crs_classifier (
     input  wire [`CRS_RULE_W-1:0] wr_index,
     input  wire [ `CRS_KEY_W-1:0] wr_value,
     input  wire [ `CRS_KEY_W-1:0] wr_mask,
-    input  wire [ `CRS_ACT_W-1:0] wr_action,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `CRS_ACT_W-1:0] wr_action,           // bits 3:1 unused
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`CRS_RULE_W-1:0] rd_index,
-    output reg  [ `CRS_KEY_W-1:0] rd_value,
+    output reg  [ `CRS_KEY_W-1:0] rd_value,            // rule rd_index, not registered
     output reg  [ `CRS_KEY_W-1:0] rd_mask,
-    output reg  [ `CRS_ACT_W-1:0] rd_action,
+    output wire [ `CRS_ACT_W-1:0] rd_action,
     input  wire [ `CRS_KEY_W-1:0] key,                 // lookup stage 1
     input  wire [ `CRS_RULES-1:0] pol_pass,
     output reg                    hit,                 // lookup stage 3
@@ -26,19 +28,18 @@ module crs_classifier (
   localparam RULE_W = `CRS_RULE_W;
   localparam KEY_W = `CRS_KEY_W;
   localparam ACT_W = `CRS_ACT_W;
-  localparam ARG_W = ACT_W - 1;  // action without its valid bit
 
-  reg [ RULES-1:0] valid_reg;
-  reg [ KEY_W-1:0] value_reg         [0:RULES-1];
-  reg [ KEY_W-1:0] mask_reg          [0:RULES-1];
-  reg [ ARG_W-1:0] action_reg        [0:RULES-1];
+  // Bits 3:1 of an action are unused and always written as zero, so a rule keeps
+  // only the fields from the egress mask up.
+  localparam FIELD_LSB = 4;
+  localparam FIELD_W = ACT_W - FIELD_LSB;
 
   // RULE WRITE
   // The action lands one cycle after value and mask, because it is read one
   // stage after the match. Every lookup then sees one whole rule.
-  reg              act_wr_valid_reg;
-  reg [RULE_W-1:0] act_wr_index_reg;
-  reg [ ARG_W-1:0] act_wr_action_reg;
+  reg               act_wr_valid_reg;
+  reg [ RULE_W-1:0] act_wr_index_reg;
+  reg [FIELD_W-1:0] act_wr_fields_reg;
 
   always @(posedge clk) begin
     if (!rst_n) act_wr_valid_reg <= 1'b0;
@@ -48,29 +49,63 @@ module crs_classifier (
   always @(posedge clk) begin
     if (wr_valid) begin
       act_wr_index_reg  <= wr_index;
-      act_wr_action_reg <= wr_action[ACT_W-1:1];
+      act_wr_fields_reg <= wr_action[ACT_W-1:FIELD_LSB];
     end
   end
+
+  // RULE ROWS
+  // Each row loads through its own clock gate, which also opens in reset so that
+  // the row clears on the reset edge.
+  wire [  RULES-1:0] valid;
+  wire [  KEY_W-1:0] value [0:RULES-1];
+  wire [  KEY_W-1:0] mask  [0:RULES-1];
+  wire [FIELD_W-1:0] fields[0:RULES-1];
 
   genvar r;
   generate
     for (r = 0; r < RULES; r = r + 1) begin : g_rule
-      always @(posedge clk) begin
+      wire               row_write = wr_valid && (wr_index == r);
+      wire               act_write = act_wr_valid_reg && (act_wr_index_reg == r);
+      wire               row_clk;
+      wire               act_clk;
+      reg                valid_reg;
+      reg  [  KEY_W-1:0] value_reg;
+      reg  [  KEY_W-1:0] mask_reg;
+      reg  [FIELD_W-1:0] fields_reg;
+
+      crs_clock_gate u_row_gate (
+          .clk      (clk),
+          .enable   (row_write || !rst_n),
+          .gated_clk(row_clk)
+      );
+
+      crs_clock_gate u_act_gate (
+          .clk      (clk),
+          .enable   (act_write || !rst_n),
+          .gated_clk(act_clk)
+      );
+
+      always @(posedge row_clk) begin
         if (!rst_n) begin
-          valid_reg[r] <= 1'b0;
-          value_reg[r] <= {KEY_W{1'b0}};
-          mask_reg[r]  <= {KEY_W{1'b0}};
-        end else if (wr_valid && (wr_index == r)) begin
-          valid_reg[r] <= wr_action[`CRS_ACT_VALID];
-          value_reg[r] <= wr_value;
-          mask_reg[r]  <= wr_mask;
+          valid_reg <= 1'b0;
+          value_reg <= {KEY_W{1'b0}};
+          mask_reg  <= {KEY_W{1'b0}};
+        end else begin
+          valid_reg <= wr_action[`CRS_ACT_VALID];
+          value_reg <= wr_value;
+          mask_reg  <= wr_mask;
         end
       end
 
-      always @(posedge clk) begin
-        if (!rst_n) action_reg[r] <= {ARG_W{1'b0}};
-        else if (act_wr_valid_reg && (act_wr_index_reg == r)) action_reg[r] <= act_wr_action_reg;
+      always @(posedge act_clk) begin
+        if (!rst_n) fields_reg <= {FIELD_W{1'b0}};
+        else fields_reg <= act_wr_fields_reg;
       end
+
+      assign valid[r]  = valid_reg;
+      assign value[r]  = value_reg;
+      assign mask[r]   = mask_reg;
+      assign fields[r] = fields_reg;
     end
   endgenerate
 
@@ -81,7 +116,7 @@ module crs_classifier (
   always @(*) begin : b_match
     integer k;
     for (k = 0; k < RULES; k = k + 1) begin
-      match[k] = valid_reg[k] && (((key ^ value_reg[k]) & mask_reg[k]) == {KEY_W{1'b0}});
+      match[k] = valid[k] && (((key ^ value[k]) & mask[k]) == {KEY_W{1'b0}});
     end
   end
 
@@ -90,21 +125,21 @@ module crs_classifier (
   end
 
   // STAGE 2: PRIORITY PICK
-  reg [ RULES-1:0] first;
-  reg [RULE_W-1:0] pick_index;
-  reg [ ARG_W-1:0] pick_action;
+  reg [  RULES-1:0] first;
+  reg [ RULE_W-1:0] pick_index;
+  reg [FIELD_W-1:0] pick_fields;
 
   always @(*) begin : b_pick
     integer k;
     reg lower;
     lower       = 1'b0;
     pick_index  = {RULE_W{1'b0}};
-    pick_action = {ARG_W{1'b0}};
+    pick_fields = {FIELD_W{1'b0}};
     for (k = 0; k < RULES; k = k + 1) begin
       first[k]    = match_reg[k] && !lower;
       lower       = lower || match_reg[k];
       pick_index  = pick_index | ({RULE_W{first[k]}} & k[RULE_W-1:0]);
-      pick_action = pick_action | ({ARG_W{first[k]}} & action_reg[k]);
+      pick_fields = pick_fields | ({FIELD_W{first[k]}} & fields[k]);
     end
   end
 
@@ -113,7 +148,7 @@ module crs_classifier (
     hit       <= |match_reg;
     hit_index <= pick_index;
     police_ok <= |(first & pol_pass);
-    if (|match_reg) action <= {pick_action, 1'b1};
+    if (|match_reg) action <= {pick_fields, {(FIELD_LSB - 1) {1'b0}}, 1'b1};
     else begin
       action                  <= cfg_default_action;
       action[`CRS_ACT_VALID]  <= 1'b0;
@@ -122,13 +157,28 @@ module crs_classifier (
   end
 
   // READBACK
-  // An action still on its way to the table reads as written.
-  wire act_pending = act_wr_valid_reg && (act_wr_index_reg == rd_index);
+  // The row is picked by an AND-OR over a decoded index, which maps to far fewer
+  // cells than a mux tree. The staging registers take the result, so it is not
+  // registered here.
+  reg [  RULES-1:0] rd_select;
+  reg [FIELD_W-1:0] rd_fields;
+  reg               rd_valid;
 
-  always @(posedge clk) begin
-    rd_value  <= value_reg[rd_index];
-    rd_mask   <= mask_reg[rd_index];
-    rd_action <= {act_pending ? act_wr_action_reg : action_reg[rd_index], valid_reg[rd_index]};
+  always @(*) begin : b_read
+    integer k;
+    rd_value  = {KEY_W{1'b0}};
+    rd_mask   = {KEY_W{1'b0}};
+    rd_fields = {FIELD_W{1'b0}};
+    rd_valid  = 1'b0;
+    for (k = 0; k < RULES; k = k + 1) begin
+      rd_select[k] = rd_index == k[RULE_W-1:0];
+      rd_value     = rd_value | ({KEY_W{rd_select[k]}} & value[k]);
+      rd_mask      = rd_mask | ({KEY_W{rd_select[k]}} & mask[k]);
+      rd_fields    = rd_fields | ({FIELD_W{rd_select[k]}} & fields[k]);
+      rd_valid     = rd_valid | (rd_select[k] & valid[k]);
+    end
   end
+
+  assign rd_action = {rd_fields, {(FIELD_LSB - 1) {1'b0}}, rd_valid};
 
 endmodule

@@ -120,6 +120,7 @@ module crs_policer_checker #(
     input logic [`CRS_POL_DEPTH_W-1:0] sigma     [`CRS_RULES],
     input logic [       LEVEL_C_W-1:0] level_c   [`CRS_RULES],
     input logic [       LEVEL_P_W-1:0] level_p   [`CRS_RULES],
+    input logic [      `CRS_RULES-1:0] pass,
     input logic [     `CRS_RULE_W-1:0] turn,
     input logic                        fill_valid,
     input logic [     `CRS_RULE_W-1:0] fill_index
@@ -152,6 +153,10 @@ module crs_policer_checker #(
 
     a_peak_floor :
     assert property (longint'(lp) > FLOOR);
+
+    // The stored pass flag must follow the levels.
+    a_pass_flag :
+    assert property (pass[i] == (lc > 0 && lp > 0));
   end
 
   // REFILL
@@ -166,9 +171,10 @@ bind crs_policer crs_policer_checker #(
 ) u_policer_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .sigma(sigma_reg),
-    .level_c(level_c_reg),
-    .level_p(level_p_reg),
+    .sigma(sigma),
+    .level_c(level_c),
+    .level_p(level_p),
+    .pass(pass),
     .turn(turn_reg),
     .fill_valid(fill_valid_reg),
     .fill_index(fill_index_reg)

@@ -139,10 +139,6 @@ module crs_classifier_tb;
   longint pass_changes;
   longint merges_seen;
   bit     model_on;
-  longint rd_expect_c;
-  longint rd_expect_p;
-  longint rd_expect_sigma;
-  bit     rd_expect_valid;
   longint rd_checks;
 
   task automatic model_reset();
@@ -163,10 +159,31 @@ module crs_classifier_tb;
 
   always @(posedge clk) begin
     if (rst_n && model_on) begin
-      rd_expect_valid = pol_rd_index != m_inflight;
-      rd_expect_c = m_level_c[pol_rd_index] >>> FRAC;
-      rd_expect_p = m_level_p[pol_rd_index] >>> FRAC;
-      rd_expect_sigma = m_sigma[pol_rd_index];
+      // Readback is not registered, so it shows the rows as they are before this edge.
+      // The refill read at the last edge has not landed yet.
+      if (pol_rd_index != m_inflight && !failed) begin
+        longint rd_c;
+        longint rd_p;
+        longint model_c;
+        longint model_p;
+        rd_c = longint'($signed(pol_rd_level_c));
+        rd_p = longint'($signed(pol_rd_level_p));
+        model_c = m_level_c[pol_rd_index] >>> FRAC;
+        model_p = m_level_p[pol_rd_index] >>> FRAC;
+        rd_checks++;
+        if (rd_c != model_c || rd_p != model_p || pol_rd_sigma != m_sigma[pol_rd_index] ||
+            pol_rd_rho != m_rho[pol_rd_index] || pol_rd_peak != m_peak[pol_rd_index])
+          fail($sformatf(
+               "policer %0d readback %0d/%0d sigma %0d, model %0d/%0d sigma %0d",
+               pol_rd_index,
+               rd_c,
+               rd_p,
+               pol_rd_sigma,
+               model_c,
+               model_p,
+               m_sigma[pol_rd_index]
+               ));
+      end
       for (int r = 0; r < RULES; r++) begin
         longint take;
         take = (debit_valid && debit_index == r) ? longint'(debit_bytes) <<< FRAC : 0;
@@ -204,8 +221,8 @@ module crs_classifier_tb;
         longint dut_c;
         longint dut_p;
         if (r == m_inflight) continue;
-        dut_c = longint'($signed(u_policer.level_c_reg[r]));
-        dut_p = longint'($signed(u_policer.level_p_reg[r]));
+        dut_c = longint'($signed(u_policer.level_c[r]));
+        dut_p = longint'($signed(u_policer.level_p[r]));
         level_checks++;
         if (dut_c != m_level_c[r] || dut_p != m_level_p[r])
           fail($sformatf(
@@ -219,33 +236,6 @@ module crs_classifier_tb;
         if (pol_pass[r] != m_pass(r)) fail($sformatf("policer %0d pass %0b", r, pol_pass[r]));
         if (last_pass[r] != m_pass(r)) pass_changes++;
         last_pass[r] = m_pass(r);
-      end
-    end
-  end
-
-  // Readback is registered once from the index and rounds levels down to whole bytes.
-  always @(negedge clk) begin
-    if (rst_n && model_on && !failed) begin
-      if (rd_expect_valid) begin
-        rd_checks++;
-        if (longint'($signed(
-                pol_rd_level_c
-            )) != rd_expect_c || longint'($signed(
-                pol_rd_level_p
-            )) != rd_expect_p || pol_rd_sigma != rd_expect_sigma)
-          fail($sformatf(
-               "readback %0d/%0d sigma %0d, model %0d/%0d sigma %0d",
-               $signed(
-                   pol_rd_level_c
-               ),
-               $signed(
-                   pol_rd_level_p
-               ),
-               pol_rd_sigma,
-               rd_expect_c,
-               rd_expect_p,
-               rd_expect_sigma
-               ));
       end
     end
   end
@@ -400,16 +390,15 @@ module crs_classifier_tb;
     bit police_ok;
   } lookup_t;
 
-  lookup_t             expect_q        [$];
-  lookup_t             stage_q         [$];
+  lookup_t             expect_q        [    $];
+  lookup_t             stage_q         [    $];
   longint              lookups_checked;
   longint              hits_checked;
   longint              rd_rule_checks;
-  int                  rd_rule_index;
-  bit                  rd_rule_valid;
-  logic    [KEY_W-1:0] rd_rule_value;
-  logic    [KEY_W-1:0] rd_rule_mask;
-  logic    [ACT_W-1:0] rd_rule_action;
+  logic    [ACT_W-1:0] m_row_action    [RULES];  // action row, one cycle behind the commit
+  bit                  act_pend_valid;
+  int                  act_pend_index;
+  logic    [ACT_W-1:0] act_pend_action;
 
   function automatic lookup_t m_lookup(logic [KEY_W-1:0] k);
     lookup_t result;
@@ -443,11 +432,22 @@ module crs_classifier_tb;
         expect_q.push_back(l);
       end
       stage_q.push_back(m_lookup(key));
-      rd_rule_valid  = 1;
-      rd_rule_index  = rule_rd_index;
-      rd_rule_value  = m_value[rule_rd_index];
-      rd_rule_mask   = m_mask[rule_rd_index];
-      rd_rule_action = m_action[rule_rd_index];
+
+      // Readback is not registered, so it shows the rows as they are before this edge.
+      // The valid bit lands with value and mask, the other action fields a cycle later.
+      if (!failed) begin
+        logic [ACT_W-1:0] rd_expect;
+        rd_expect = m_row_action[rule_rd_index];
+        rd_expect[`CRS_ACT_VALID] = m_action[rule_rd_index][`CRS_ACT_VALID];
+        rd_rule_checks++;
+        if (rule_rd_value != m_value[rule_rd_index] || rule_rd_mask != m_mask[rule_rd_index] ||
+            rule_rd_action != rd_expect)
+          fail($sformatf("rule readback of %0d differs from the model", rule_rd_index));
+      end
+      if (act_pend_valid) m_row_action[act_pend_index] = act_pend_action;
+      act_pend_valid  = rule_wr_valid;
+      act_pend_index  = rule_wr_index;
+      act_pend_action = rule_wr_action;
       if (rule_wr_valid) begin
         m_value[rule_wr_index]  = rule_wr_value;
         m_mask[rule_wr_index]   = rule_wr_mask;
@@ -477,12 +477,6 @@ module crs_classifier_tb;
                l.police_ok
                ));
       end
-      if (rd_rule_valid) begin
-        rd_rule_checks++;
-        if (rule_rd_value != rd_rule_value || rule_rd_mask != rd_rule_mask ||
-            rule_rd_action != rd_rule_action)
-          fail($sformatf("rule readback of %0d differs from the model", rd_rule_index));
-      end
     end
   end
 
@@ -503,7 +497,7 @@ module crs_classifier_tb;
     rule_wr_index = 5'(r);
     rule_wr_value = key_pool[$urandom_range(0, 7)] ^ (random_key() & ~mask);
     rule_wr_mask = mask;
-    rule_wr_action = 13'($urandom());
+    rule_wr_action = 13'($urandom()) & 13'h1FF1;  // the staging registers clear bits 3:1
     rule_wr_action[`CRS_ACT_VALID] = $urandom_range(0, 9) != 0;
   endtask
 
@@ -561,9 +555,10 @@ module crs_classifier_tb;
     key = '0;
     cls_pass = '0;
     for (int r = 0; r < RULES; r++) begin
-      m_value[r]  = '0;
-      m_mask[r]   = '0;
+      m_value[r] = '0;
+      m_mask[r] = '0;
       m_action[r] = '0;
+      m_row_action[r] = '0;
     end
     model_reset();
     repeat (4) @(negedge clk);
