@@ -269,7 +269,7 @@ limits.
 
 Each policer has two banks, each behind its own ``crs_clock_gate``:
 
-* The rate bank (``sigma``, ``rho``, ``C``) loads on a policer write only.
+* The configuration bank (``sigma``, ``rho``, ``C``) loads on a policer write only.
 * The level bank (both levels and the pass flag) loads on a write, its refill or a debit. Its data
   is an AND-OR of the three sources with one-hot selects, in that priority. The selects are low in
   reset and the gate is open, so the bank clears on the reset edges.

@@ -117,7 +117,11 @@ module crs_policer_checker #(
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        wr_valid,
+    input logic [     `CRS_RULE_W-1:0] wr_index,
     input logic [`CRS_POL_DEPTH_W-1:0] sigma     [`CRS_RULES],
+    input logic [ `CRS_POL_RATE_W-1:0] rho       [`CRS_RULES],
+    input logic [ `CRS_POL_RATE_W-1:0] peak      [`CRS_RULES],
     input logic [       LEVEL_C_W-1:0] level_c   [`CRS_RULES],
     input logic [       LEVEL_P_W-1:0] level_p   [`CRS_RULES],
     input logic [      `CRS_RULES-1:0] pass,
@@ -157,6 +161,18 @@ module crs_policer_checker #(
     // The stored pass flag must follow the levels.
     a_pass_flag :
     assert property (pass[i] == (lc > 0 && lp > 0));
+
+    // The configuration bank's clock gate opens on a write only. The bank is sampled on the
+    // falling edge, because Verilator's assertions sample a gated flop after its edge.
+    logic [`CRS_POL_DEPTH_W+2*`CRS_POL_RATE_W-1:0] rates;
+    logic [`CRS_POL_DEPTH_W+2*`CRS_POL_RATE_W-1:0] rates_q;
+    logic                                          written_q;
+    assign rates = {sigma[i], rho[i], peak[i]};
+    always_ff @(posedge clk) written_q <= wr_valid && wr_index == i;
+    always_ff @(negedge clk) rates_q <= rates;
+
+    a_rates_held :
+    assert property (@(negedge clk) !written_q |-> rates == rates_q);
   end
 
   // REFILL
@@ -171,11 +187,75 @@ bind crs_policer crs_policer_checker #(
 ) u_policer_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .wr_valid(wr_valid),
+    .wr_index(wr_index),
     .sigma(sigma),
+    .rho(rho),
+    .peak(peak),
     .level_c(level_c),
     .level_p(level_p),
     .pass(pass),
     .turn(turn_reg),
     .fill_valid(fill_valid_reg),
     .fill_index(fill_index_reg)
+);
+
+module crs_rule_rows_checker (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   wr_valid,
+    input logic [`CRS_RULE_W-1:0] wr_index,
+    input logic                   act_wr_valid,
+    input logic [`CRS_RULE_W-1:0] act_wr_index,
+    input logic [ `CRS_RULES-1:0] valid,
+    input logic [ `CRS_KEY_W-1:0] value       [`CRS_RULES],
+    input logic [ `CRS_KEY_W-1:0] mask        [`CRS_RULES],
+    input logic [ `CRS_ACT_W-5:0] fields      [`CRS_RULES]   // action bits 12:4
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ROW GATES
+  // A rule bank changes only on its own write. The banks are sampled on the falling
+  // edge, because Verilator's assertions sample a gated flop after its edge.
+  for (genvar r = 0; r < `CRS_RULES; r++) begin : g_rule
+    logic [2*`CRS_KEY_W:0] row;
+    logic [2*`CRS_KEY_W:0] row_q;
+    logic [`CRS_ACT_W-5:0] row_fields;
+    logic [`CRS_ACT_W-5:0] row_fields_q;
+    logic                  written_q;
+    logic                  act_written_q;
+    assign row = {value[r], mask[r], valid[r]};
+    assign row_fields = fields[r];
+    always_ff @(posedge clk) begin
+      written_q     <= wr_valid && wr_index == r;
+      act_written_q <= act_wr_valid && act_wr_index == r;
+    end
+    always_ff @(negedge clk) begin
+      row_q        <= row;
+      row_fields_q <= row_fields;
+    end
+
+    a_row_held :
+    assert property (@(negedge clk) !written_q |-> row == row_q);
+
+    a_action_held :
+    assert property (@(negedge clk) !act_written_q |-> row_fields == row_fields_q);
+  end
+
+endmodule
+
+bind crs_classifier crs_rule_rows_checker u_rule_rows_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_valid(wr_valid),
+    .wr_index(wr_index),
+    .act_wr_valid(act_wr_valid_reg),
+    .act_wr_index(act_wr_index_reg),
+    .valid(valid),
+    .value(value),
+    .mask(mask),
+    .fields(fields)
 );
