@@ -67,8 +67,11 @@ Features and their tests
    * - egress queues (Egress queues)
      - ``top quota_three_max``, ``top line_rate_all``, ``top random_dense``, ``top host_stall``,
        ``top oversize_class``, ``top line_rate_pairs``, ``top line_rate_twins``,
-       ``top admission_classes``, ``egress drop_stream`` (good 60-byte frames offered within 64
-       cycles of the last beat while dropped held frames are taken before them)
+       ``top admission_classes``, ``egress random``, ``egress random_line``, ``egress random_fast``
+       (frame data, order, ``tuser`` and held-error drops at the host output of one queue and
+       editor), ``egress priority`` (the next frame chosen after the last beat, express first),
+       ``egress drop_stream`` (good 60-byte frames offered within 64 cycles of the last beat while
+       dropped held frames are taken before them), ``top express_priority``
    * - egress editing and prediction (Egress editing)
      - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``
    * - errors (Errors)
@@ -441,7 +444,10 @@ excluded. ``make coverage`` prints the hits of each.
        from the stash
    * - ``c_walk_step``
      - ``crs_egress_queue_checker``
-     - the reader steps through the page links of a frame it drops while pages are returned
+     - the page walker steps through the links of a dropped or kept frame while pages are returned
+   * - ``c_walk_beside_reads``
+     - ``crs_egress_queue_checker``
+     - the page walker runs while the reader starts the next frame
    * - ``c_link_port_busy``
      - ``crs_egress_queue_checker``
      - a page link read is not granted in its cycle
