@@ -359,6 +359,27 @@ module crs_classifier_tb;
     repeat (500) step();
   endtask
 
+  // A write that meets a debit of its own policer sets the committed level to sigma less the
+  // debit. With sigma at or below the debit that level is not above zero, so the policer must stop
+  // passing while its peak level still stays above zero.
+  task automatic test_policer_write();
+    for (int r = 0; r < RULES; r++) police_set_step(r, 20000, 100, 200000);
+    repeat (40) step();
+    for (int k = 0; k < 64; k++) begin
+      int r;
+      int bytes;
+      r = k % RULES;
+      bytes = $urandom_range(MIN_WIRE, MAX_WIRE);
+      if (!m_pass(r)) fail($sformatf("policer %0d does not pass before its write", r));
+      police_set(r, (k % 2 == 0) ? bytes : $urandom_range(1, bytes - 1), 100, 200000);
+      debit(r, bytes);
+      step();
+      repeat (3) step();
+      police_set_step(r, 20000, 100, 200000);
+    end
+    repeat (100) step();
+  endtask
+
   task automatic test_policer_random(int cycles);
     for (int r = 0; r < RULES; r++)
       police_set_step(r, $urandom_range(1, 20000), $urandom_range(0, 30000), 200000);
@@ -570,6 +591,7 @@ module crs_classifier_tb;
       "policer_fill":   test_policer_fill();
       "policer_merge":  test_policer_merge();
       "policer_cap":    test_policer_cap();
+      "policer_write":  test_policer_write();
       "policer_random": test_policer_random(40000);
       "rules":          test_rules(20000);
       default:          fail("unknown test");
