@@ -182,6 +182,7 @@ module crs_ref_model;
   int next_group;
   int resets;
   int age_ambiguous;  // lookups too close to a forget time to call
+  bit history_unsure[bit [47:0]];  // possibly overwritten by a full set's overflow
 
   // MODE RACE
   // While a MODE write is in flight a header is decided under both modes. When
@@ -944,6 +945,7 @@ module crs_ref_model;
       placement[t].stash.delete();
     end
     history.delete();
+    history_unsure.delete();
     history_stamp.delete();
     history_overwrites = 0;
     node_known.delete();
@@ -1093,6 +1095,11 @@ module crs_ref_model;
   endfunction
 
   function automatic void history_age(bit [47:0] source);
+    if (history_unsure.exists(source)) begin
+      age_ambiguous++;
+      $display("model: source %012h met again after an overwrite that may have taken it",
+               source);
+    end
     if (history.exists(source) && aged_out(history_stamp[source], hist_forget)) begin
       history.delete(source);
       history_stamp.delete(source);
@@ -1224,10 +1231,13 @@ module crs_ref_model;
     end
     if (live < HIST_SET_ENTRIES) return;
 
-    // Ages are whole ticks, and equal ages leave the choice free
+    // Ages are whole ticks, and equal ages leave the choice free. Either of the two may have
+    // been overwritten, which matters only if one of them is met again.
     if (second - first < longint'(tick_cycles) + 2 * age_margin) begin
-      age_ambiguous++;
-      $display("model: the two oldest entries of a full history set are too close in age");
+      foreach (history[mac])
+      if (mac != source && history_set(mac) == rows && !aged_out(history_stamp[mac], hist_forget, 0)
+          && history_stamp[mac] - first < longint'(tick_cycles) + 2 * age_margin)
+        history_unsure[mac] = 1;
     end
     history.delete(oldest);
     history_stamp.delete(oldest);

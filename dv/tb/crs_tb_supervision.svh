@@ -1291,7 +1291,6 @@ task automatic test_irq_bits();
   baseline = u_model.count;
   foreach (macs[i]) send(PORT_A, ring_frame(PORT_A, UNKNOWN_1, macs[i], 16'd1, 60));
   drain();
-  u_model.count[96+`CRS_EV_STASH_OVF]++;
   irq_event_done("STASH_OVF", `CRS_IRQ_STASH_OVF, baseline, policed);
 
   // Proxy refused, which also drops its frame for its SA
