@@ -56,7 +56,7 @@ The interface is specified in [doc/interface.rst](doc/interface.rst). The microa
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, the include file `crs_defs.vh`, the file lists `crs_redbox.f` (synthesis) and `sim_models.f` (our own simulation models of the ASAP7 fakeram macros in `rtl/macros/`), lint waivers |
+| `rtl/` | RTL, the include file `crs_defs.vh`, the file lists `crs_redbox.f` (synthesis) and `sim_models.f` (our own simulation models of the ASAP7 fakeram macros and of the ICGx1 clock gate cell in `rtl/macros/`), lint waivers |
 | `dv/` | testbenches, BFMs, reference model, bound checkers and cover points, test lists, scapy cases in `dv/tests/cases/`, mutation scripts and table, gate-level bench in `dv/gates/` |
 | `model/` | Murphi models of duplicate discard and of the history pipeline |
 | `formal/` | SymbiYosys proof of the history pipeline |
@@ -81,7 +81,7 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make model` | Murphi models through rumur | no |
 | `make synth` | ASAP7 synthesis with the slang frontend and OpenSTA at the slow corner | no |
 | `make pnr` | the stock OpenROAD flow through routing, unit by unit with `TOP=` and `RTL_LIST=` | no |
-| `make gates` | the routed netlist of a unit against its RTL in Icarus, from X, under random frames (the editor only) | no |
+| `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue) against its RTL in Icarus, from X, under random traffic | no |
 
 CI prints one line per check and ends with `N passed, N failed`. On an 8-core machine, with a full
 synthesis running beside it, the whole run took 26 minutes and ended with 216 passed, 0 failed. Test logs are in
@@ -150,17 +150,19 @@ counters, each with an incrementer, and the 32 rules' counters.
 Each line is a feature not built yet, a missed target or a weakness, with its reason.
 
 - Interlink frames of an unknown length toward the ring, and every host frame, are held until complete and miss the 96-cycle target by design (figures above).
-- `top express_priority 1` fails and is listed in `dv/tests/known_issues.list`, which `make test` runs without failing CI. At a busy output, 3 of 63 express frames waited behind one more normal frame that started 2 to 26 cycles after the express frame was taken as queued (its byte 0 plus 96 cycles). The egress picks its next frame while the frame ahead is still on the wire, and the specification does not say how far ahead, so either the specification gains that bound or the egress changes.
-- The lookup engine is still out of proportion. Removing the resets of its 12,700 rule and policer flops made the classifier larger on ASAP7 (47,645 to 56,565 cells, `make synth TOP=crs_classifier`), because ABC folds the reset into the enable mux at no cost, so the resets stay. The cost lies in the enable muxes (clock gates on the rule rows would remove about 10,500 of them, and no clock-gate wrapper exists yet), the 269-bit rule read-back mux and the three policer read paths. The history stash is 2,184 flops searched in parallel. The proxy table's walk keeps one skip flop per slot (1,032) and reads it through a 256-to-1 select per way, where a walk-epoch bit stored with each entry in the table RAM would do. The 96 event counters each keep an incrementer.
-- `make pnr` runs unit by unit, because the full design is too large for a layout here. Only the editor is routed. The crossbar's run stops in clock tree synthesis, where hold repair of 291 input-to-flop endpoints (the ports' 100 ps minimum input delay against the clock tree's insertion delay) reaches the flow's buffer limit. The egress queue's link macros show 2.2 ps of hold violation at synthesis with ideal clocks, and its layout has not been run. The gate-level check runs on the editor netlist only.
-- The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved, and no property is proved unbounded, because abc pdr did not converge in five minutes.
-- History ages are 16 bits and wrap. A way entry that the sweep does not reach for 65,536 ticks after it goes stale reads as live again. The sweep is starved only while ops issue every other cycle without a break. An entry still in the pipeline is never taken as stale, which may differ from the specification's age rule with a forget time of 1 and a tick inside the three-cycle bypass window. Neither case is tested.
-- Mutant m22 is proved equivalent at the hashed table only. That the lookup tables carry each stash index with its stash flag is read from the RTL, not proved. Mutant m37 (policer refill order) is killed only by a checker assertion on the design's own order, while the specification leaves the refill phase free. The draw of rows m33 to m40 put none in the supervision sender or receivers, the rule counters or the classifier core.
+- The lookup engine is still the largest unit (unit table above). Rule and policer banks and the node and proxy stash rows sit behind clock gates, the proxy walk's marks live in the proxy RAM, and the counters moved to a RAM macro. What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
+- The clock gates of the classifier and policer banks were not part of the independent review of this release's architecture changes, and no unit with clock gates has been laid out, so their clock tree, skew and hold are not checked. Verilator's concurrent assertions see a gated register's value after its clock edge, so the checkers' hold assertions on gated banks sample on the falling edge.
+- `make pnr` runs unit by unit, because the full design is too large for a layout here. The crossbar and the editor are routed; the editor's last layout used the constraints before the ports were timed against the neighbours' 50 ps clock latency, and was only re-timed with them. The egress queue's layout gets through clock tree synthesis at 25% utilization, but its routing has not finished, and its register clock tree, 290 to 440 ps deep, costs about 1,600 hold buffers against the 50 ps latency. The ingress has not been routed, and the synthesized full netlist has not run a top-level test. `make gates` needs each unit's routed netlist.
+- The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved, and no property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
+- Node and proxy ages are 16 bits, so a stale entry that the sweep did not reach for 65,536 ticks would read as live again. `top hist_age_wrap` shows the sweep removing such entries on a quiet design, and nothing bounds the node and proxy sweeps under load. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
+- Mutants m44 and m50 survive without a test or a proof. m44 (`crs_hash_table.v`, a walk mark kept on a rewrite) changes only the walk's timing, which the specification does not fix. m50 (`crs_history.v`, the tick count's reset value) is believed equivalent, because every use of the count is a difference of two stamps, but the relational proof has not been written. Mutant m37 (policer refill order) is killed only by a checker assertion on the design's own order, while the specification leaves the refill phase free.
 - The supervision receiver's op queue cannot fill while ring inputs stay at line rate, by the argument in the microarchitecture notes. Two assertions check the 64- and 160-cycle waits that argument gives, and nothing proves it formally.
-- The supervision round checks loosen under traffic. A round settles only after output A has been idle for 200 cycles, so under constant traffic the sequence tolerances keep widening. A proxy that changes within 600 cycles and two ticks of a round may or may not be in it, because the model forgets an aged proxy a few hundred cycles after the design does. The tests `sup_proxy_relearn` and `sup_rx_busy` also passed on the design before the proxy walk and receiver fixes, so they may not reach those cases; the unit tests `lookup walk_relearn` and `supervision sender_registers` fail on the old design.
-- The reference model decides queue admission exactly only at an output whose `tready` a test holds low, because it does not see frames leave. Elsewhere a near-full queue leaves the outcome open, and only the drop counters are checked against the missing frames. Its admission also assumes the egress acts within 48 cycles of byte 23, and that a held output's head frame gives back at most two pages, neither of which the specification states. The random policer test sends one frame at a time, so checks and debits from several inputs never overlap in it.
-- The express bound is loose (about 1,800 measured against 23,284 cycles), so the express latency tests catch only gross starvation or a dropped express frame.
-- An egress starts its next frame only after a page walk ends, which takes up to 28 cycles after a full-size frame kept for a resend. The line-rate tests pass with it.
-- `STASH_OVF` is not reached from the top benches. The history bench covers the stash overwrite.
+- The supervision round checks loosen under traffic. A round settles only after output A has been idle for 200 cycles, so under constant traffic the sequence tolerances keep widening, and `sup_walk_epoch` runs its rounds 64 ticks apart for that reason. A proxy that changes within 600 cycles and two ticks of a round may or may not be in it, because the model forgets an aged proxy a few hundred cycles after the design does. The tests `sup_proxy_relearn` and `sup_rx_busy` also passed on the design before the proxy walk and receiver fixes, so they may not reach those cases; the unit tests `lookup walk_relearn` and `supervision sender_registers` fail on the old design.
+- The reference model decides queue admission exactly only at an output whose `tready` a test holds low, because it does not see frames leave. Elsewhere a near-full queue leaves the outcome open, and only the drop counters are checked against the missing frames. Its admission also assumes that a held output's head frame gives back at most two pages, which the specification does not state. `police_overlap` sends policed frames from all four inputs at once; about a quarter of its checks cannot be called within the specification's windows, and their outcome is taken from the outputs and only counted.
+- Counter reads under traffic are bounded with the policer's windows (40 cycles after byte 23, 64 after the last byte), because the specification ties no other counter event to a port handshake. Reads of the output counters, `STASH_OVF`, `SUP_TX` and `SUP_RX` are checked only never to fall. The specification does not say when `RX_TRUNC` counts a frame over 1,536 bytes, or whether `RULE_BYTES` and the policer debit of a truncated frame take its full or its truncated length, and neither is tested. The counters' 480-cycle merge interval rests on the lookup issuing at most one op every other cycle and on the register read channel's pacing; both are asserted in simulation and not proved. A 32-bit wrap is driven in the counter bench for a byte counter only.
+- The express bound is loose (about 1,400 to 3,000 cycles measured against 23,284), so the express latency tests catch only gross starvation or a dropped express frame. `express_priority` checks the host output only, and since the queued-by times of 48 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
+- An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops more than before; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 83 cycles after a last beat (`egress priority` seed 2), past a MAC's gap. Minimum-size frames are not affected.
+- The history stash test fills one fully colliding set in strict age order, so it does not tell apart the two readings of which entry a full stash overwrites, which the specification leaves open.
+- A seed's stimulus depends on the design's timing, because the port models draw their noise and random `tready` from the same generator as the test. A design change can move a random test onto another scenario, as it did for `cls_random_police` seeds 1 and 2, which lost every policer drop; that test now keeps one empty policer in each round.
 - Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
 - A stale node or proxy entry counts toward the 256 or 512 limit until the sweep removes it, at most one sweep pass later, as the specification states.
