@@ -457,6 +457,9 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_watch_committed``
      - ``crs_history_checker``
      - a pending record is watched while its committed entry is live
+   * - ``c_sweep_due``
+     - ``crs_history_checker``
+     - the aging sweep has waited 20 cycles for its row, so relocation gives way to it
    * - ``c_stash_insert``, ``c_stash_hit``
      - ``crs_history_checker``
      - an op puts a history entry into the stash, and an op finds its entry there

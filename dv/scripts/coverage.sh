@@ -4,7 +4,7 @@ set -u
 tests=${TEST_OUT:-build/test}
 out=${COVERAGE_OUT:-build/coverage}
 limit=${COVERAGE_LIMIT:-90}
-benches=${COVERAGE_BENCHES:-top ring history classifier supervision lookup counters}
+benches=${COVERAGE_BENCHES:-top ring history classifier supervision lookup counters egress}
 known_list=${KNOWN_LIST:-dv/tests/known_issues.list}
 python=${PYTHON:-/usr/bin/python3}
 rm -rf "$out"
