@@ -84,7 +84,10 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue) against its RTL in Icarus, from X, under random traffic | no |
 
 CI prints one line per check and ends with `N passed, N failed`. On an 8-core machine, with a full
-synthesis running beside it, the whole run took 26 minutes and ended with 216 passed, 0 failed. Test logs are in
+synthesis running beside it, the last whole run took 41 minutes and ended with 255 passed, 1 failed:
+`make coverage` failed because the clock gate wrapper had no coverage data and a new cover point
+was missing from the test plan. Both were fixed after that run, and `make coverage` then passed on
+the same data; the whole run was not repeated. Test logs are in
 `build/test/<bench>_<test>_<seed>/`, and tests listed in `dv/tests/known_issues.list` run without
 failing CI.
 
@@ -95,7 +98,7 @@ with the output idle. The target is 96 cycles.
 
 | Path | Measured (cycles) | Target | Measured by |
 |---|---|---|---|
-| ring to ring | 78 to 80 | 96 | `make test` (`latency_ring`) |
+| ring to ring | 80 | 96 | `make test` (`latency_ring`) |
 | ring to interlink | 79 | 96 | `make test` (`latency_ring`) |
 | ring to host | 80 | 96 | `make test` (`latency_ring`) |
 | interlink to ring, predicted types | 80 | 96 | `make test` (`latency_inter_ring`) |
@@ -108,16 +111,20 @@ Other figures, with the target that measured each:
 |---|---|---|
 | minimum frames at line rate on all four ports, no output oversubscribed (A to B, B to A, interlink to host, host to interlink) | no drop, every frame delivered, every output busy 0.2679 of 58,240 cycles with `tvalid`, 0.375 on the wire (3 in 8) | `make test` (`line_rate_pairs`) |
 | the same with twins of every ring frame on both ring ports | no drop, every frame delivered once, ring outputs 0.1339 (each carries half its input's frames), interlink and host 0.2679 | `make test` (`line_rate_twins`) |
-| minimum frames at line rate on all four ports, three outputs oversubscribed | every drop counted as `DROP_NORMAL` at the oversubscribed outputs (358, 358, 337 and 0 at A, B, interlink and host) | `make test` (`line_rate_all`) |
-| express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,719, 1,786 and 1,858 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
-| express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,007, 2,924, 2,543 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency`) |
+| minimum frames at line rate on all four ports, three outputs oversubscribed | every drop counted as `DROP_NORMAL` at the oversubscribed outputs (372, 372, 354 and 0 at A, B, interlink and host) | `make test` (`line_rate_all`) |
+| express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,421, 1,297 and 1,441 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
+| express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,015, 2,535 and 3,051 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency`) |
+| strict priority at a busy host output, express and normal frames from every input | 61 express frames, 60 of them behind a frame on the wire (longest wait 1,215 cycles), no normal frame chosen while an express frame was queued | `make test` (`express_priority`) |
+| event and rule counters with every event line pulsing each cycle and back-to-back register reads | longest wait of a counter word between merges 476 cycles, against the 480 that size its pending count | `make test` (`counters stress`) |
 | 768 sources on a 64-node ring, 1% loss and 1% FCS corruption on the block's links | no frame delivered or forwarded twice, none lost, history stash high-water 7 of 8, no stash overwrite | `make test` (`ring_768`) |
 | time from reset to `tready` and `STATUS.init_done` | 258 and 261 cycles | `make test` (`reset_sources_active`) |
-| full design synthesis, ASAP7 slow corner, 3.0 ns | 379,548 cells, 101,166 µm² with 48 fakeram7 macros, worst setup slack +1,145.8 ps (proxy table row register through the walk-skip select into the skip flops), worst hold slack with ideal clocks -2.2 ps (queue flops into the page-link macros, repaired only in layout) | `make synth` |
-| editor layout | routed, 0 DRC violations, setup +884.0 ps, hold +1.0 ps | `make pnr TOP=crs_egress_editor` |
-| editor netlist from X | every control output known from the first cycle after reset, and 400 random frames (77,458 beats) equal to the RTL's | `make gates TOP=crs_egress_editor` |
+| full design synthesis, ASAP7 slow corner, 3.0 ns | 295,742 cells, 92,927 µm² with 49 fakeram7 macros and 151 clock gates, worst setup slack +1,091.5 ps (node table row register into a stash row), worst hold slack with ideal clocks -8.1 ps (editor output flops to the output ports, which are timed against the neighbours' 50 ps clock latency) and -2.2 ps (queue flops into the page-link macros), both left to the clock tree and hold repair of layout | `make synth` |
+| editor layout, with the ports timed against the ideal clock | routed, 0 DRC violations, setup +965.9 ps, hold +1.2 ps | `make pnr TOP=crs_egress_editor` |
+| editor netlist from X, the editor before the frame hand-off change | every control output known from the first cycle after reset, and 75,651 beats equal to the RTL's | `make gates TOP=crs_egress_editor` |
+| crossbar layout | routed, 0 DRC violations, setup +1,732.0 ps, hold +23.4 ps, no hold buffer | `make pnr TOP=crs_xbar` |
+| crossbar netlist from X | every control output known from the first cycle after reset, and 89,761 words over 40,000 cycles with a reset in mid-traffic equal to the RTL's | `make gates TOP=crs_xbar` |
 | history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 13 from any consistent table of 2 ways x 2 rows with a 2-entry stash; stash hit and relocation reached at step 6, insert at step 8, overflow at step 9, an answer after relocation at step 13; 21 to 100 s on 2 cores | `make formal` |
-| line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,672 of 2,686) and 99.0% of branches (1,328 of 1,341) in all, every cover point of the test plan hit | `make coverage` |
+| line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,827 of 2,840) and 99.3% of branches (1,387 of 1,397) in all, every cover point of the test plan hit | `make coverage` |
 | Murphi models | duplicate discard, 1,017,711 states, and history pipeline, 844,604 states, no error | `make model` |
 
 Each unit was also synthesized on its own with `make synth TOP=<unit> RTL_LIST=rtl/crs_redbox.f`,
@@ -128,22 +135,26 @@ full design.
 
 | Unit (`TOP=`) | Cells per instance | Instances | Cells in the design | Worst setup slack | Measured by |
 |---|---|---|---|---|---|
-| `crs_ingress` | 20,262 | 4 | 81,048 | +1,415.3 ps | `make synth TOP=crs_ingress` |
-| `crs_lookup`, before the proxy walk's skip flops | 195,413 | 1 | 195,413 | +395.4 ps | `make synth TOP=crs_lookup` |
-| `crs_xbar` | 1,911 | 1 | 1,911 | +1,902.0 ps | `make synth TOP=crs_xbar` |
-| `crs_egress_queue` | 10,099 | 4 | 40,396 | +989.0 ps | `make synth TOP=crs_egress_queue` |
-| `crs_egress_editor` | 1,472 | 4 | 5,888 | +1,635.2 ps | `make synth TOP=crs_egress_editor` |
-| `crs_csr` | 49,850 | 1 | 49,850 | +1,639.2 ps | `make synth TOP=crs_csr` |
-| full design | | | 379,548 | +1,145.8 ps | `make synth` |
+| `crs_ingress` | 20,262 | 4 | 81,048 | +1,365.3 ps | `make synth TOP=crs_ingress` |
+| `crs_lookup` | 146,012 | 1 | 146,012 | +419.6 ps | `make synth TOP=crs_lookup` |
+| `crs_xbar` | 1,911 | 1 | 1,911 | +1,852.0 ps | `make synth TOP=crs_xbar` |
+| `crs_egress_queue` | 10,228 | 4 | 40,912 | +1,015.0 ps | `make synth TOP=crs_egress_queue` |
+| `crs_egress_editor` | 1,443 | 4 | 5,772 | +1,597.7 ps | `make synth TOP=crs_egress_editor` |
+| `crs_csr` | 23,295 | 1 | 23,295 | +1,635.4 ps | `make synth TOP=crs_csr` |
+| full design | | | 295,742 | +1,091.5 ps | `make synth` |
 
-The lookup engine holds most of the design. In a generic Yosys run the classifier is about 31,000
-gates (8,576 rule flops, a 269-bit read-back mux and the ternary compare), the policers 23,000 (mostly
-the refill, debit and read-back selects), the history 35,500 (11,800 of it the stash) and the node
-and proxy tables 39,600. Each egress queue keeps its page links and frame links in two
-fakeram7_256x32 macros, and its 1,491 flops are mostly the four write contexts, the 256-bit free
-page map and the four-word editor FIFO. The ingress is mostly its 64-word buffer of 36-bit words
-and its four-entry op queue, which are flops by design. The register block is mostly its 96 event
-counters, each with an incrementer, and the 32 rules' counters.
+The lookup engine holds about half of the design (195,413 cells before its storage was reworked).
+With `make synth TOP=<module> RTL_LIST=rtl/crs_redbox.f`, the classifier (`crs_classifier`) is
+22,869 cells, mostly its 8,578 rule flops behind 64 clock gates, the ternary compare and the AND-OR
+read-back. The policers (`crs_policer`) are 17,938 cells, mostly 4,239 flops behind 64 clock gates,
+three AND-OR reads and the level banks' select. The node and proxy tables (`crs_lookup_tables`)
+are 55,997 cells around 24 fakeram7 macros, and the history (`crs_history`) is 48,510 cells, of
+which the stash's 2,184 flops keep a load enable each. Each egress queue keeps its page and frame
+links in two fakeram7_256x32 macros, and its flops are mostly the four write contexts, the 256-bit
+free page map and the four-word editor FIFO. The ingress is mostly its 64-word buffer of 36-bit
+words and its four-entry op queue, which are flops by design. The register block keeps its event
+and rule counters in one fakeram7_256x32 with 9-, 8- and 20-bit pending counts in flops (15,728 of
+its cells, `make synth TOP=crs_csr_counters`).
 
 ## Known issues
 
@@ -163,6 +174,6 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - The express bound is loose (about 1,400 to 3,000 cycles measured against 23,284), so the express latency tests catch only gross starvation or a dropped express frame. `express_priority` checks the host output only, and since the queued-by times of 48 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
 - An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops more than before; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 83 cycles after a last beat (`egress priority` seed 2), past a MAC's gap. Minimum-size frames are not affected.
 - The history stash test fills one fully colliding set in strict age order, so it does not tell apart the two readings of which entry a full stash overwrites, which the specification leaves open.
-- A seed's stimulus depends on the design's timing, because the port models draw their noise and random `tready` from the same generator as the test. A design change can move a random test onto another scenario, as it did for `cls_random_police` seeds 1 and 2, which lost every policer drop; that test now keeps one empty policer in each round.
+- A seed's stimulus depends on the design's timing. The input port model's `tlast` noise term is compiled by Verilator into a call of the test's `$urandom` generator on every idle cycle, even with noise off, and the output model's random `tready` draws from it every cycle. A design change can therefore move a random test onto another scenario, as the egress change did for `cls_random_police` seeds 1 and 2, which lost every policer drop; that test now keeps one empty policer in each round. Port models with generators of their own were written but not merged, because they change every random test's scenario and the whole suite has not been run with them.
 - Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
 - A stale node or proxy entry counts toward the 256 or 512 limit until the sweep removes it, at most one sweep pass later, as the specification states.
