@@ -83,7 +83,7 @@ Stream length
 ~~~~~~~~~~~~~
 
 The length of a frame is the number of beats from DA to the last byte, with no FCS. The minimum
-is 60 bytes. An input frame of more than 1,536 bytes is truncated (see `Errors`_).
+is 60 bytes. An input frame of more than 1,536 bytes is truncated (see `Truncation`_).
 
 HSR tag
 ~~~~~~~
@@ -341,17 +341,19 @@ Rule counters
 Each rule has three 32-bit counters that wrap (``RULE_FRAMES``, ``RULE_BYTES``, ``RULE_POLICED``).
 ``RULE_FRAMES`` counts every frame that the rule matched at its header, whatever happens to it
 afterwards. ``RULE_BYTES`` adds the stream length of each matched frame that left the lookup with at
-least one output after duplicate discard, at its end of frame. A twin discarded as a duplicate in
-every direction is not counted in ``RULE_BYTES``. ``RULE_POLICED`` counts frames the rule's policer
-dropped. Frames that take the default action are counted nowhere in this group.
+least one output after duplicate discard, at its end of frame. For a truncated frame that is the
+length kept (see `Truncation`_). A twin discarded as a duplicate in every direction is not counted
+in ``RULE_BYTES``. ``RULE_POLICED`` counts frames the rule's policer dropped. Frames that take the
+default action are counted nowhere in this group.
 
 Policers
 ~~~~~~~~
 
 Each rule has one policer with a committed bucket and a peak bucket. Every policer quantity is in
 egress wire bytes: ``w = max(L, 60) + 24`` for a frame of stream length ``L``, plus 6 when the frame
-gains a tag at any output. The express latency bound uses the same units for the service rate, so
-a set of flows that fills an output on the wire is never taken as one that fits.
+gains a tag at any output. ``L`` of a truncated frame is the length kept (see `Truncation`_). The
+express latency bound uses the same units for the service rate, so a set of flows that fills an
+output on the wire is never taken as one that fits.
 
 .. list-table::
    :header-rows: 1
@@ -471,13 +473,28 @@ a pending-twin loss.
 Table capacity and aging
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A new source takes a free or stale slot among its four candidates, the lowest way first. When all four are live, the
-oldest goes to the stash. When the stash is full too, its oldest entry is overwritten, counted
-``STASH_OVF`` and raises its interrupt. An entry keeps its window when it moves to the stash. Every
-header test or commit that writes an entry updates its age. An entry whose last update is
-``HIST_FORGET`` ticks or more in the past is forgotten. A frame's header test takes place within 40
-cycles after its byte 23 is accepted, and its commit or clear within 64 cycles after its last byte,
-like the policer check and debit of the same frame.
+A new source takes a free or stale slot among its four candidates, the lowest way first. Every
+header test or commit that writes an entry updates its age, and an entry's age (``TBL_DATA`` word 3)
+counts the ticks since that last update. An entry whose last update is ``HIST_FORGET`` ticks or more
+in the past is forgotten.
+
+When all four candidates are live, the new source takes the slot of the oldest of them, the one
+whose last update lies furthest in the past. That entry moves to the stash with its window and age,
+into the lowest free or stale stash slot. When all eight stash entries are live, the oldest stash
+entry is overwritten. Oldest again means the entry whose last update lies furthest in the past,
+among all eight and whatever set it belongs to. How long an entry has been in the stash, and the
+order in which entries entered it, play no part. The entry coming from the ways takes the
+overwritten slot even when it is older still. Each overwrite is counted ``STASH_OVF`` and raises its
+interrupt.
+
+In lookup slots that no op takes, a stash entry can move back to its ways. It goes into a free or
+stale candidate slot, or trades places with the oldest live candidate when that candidate's last
+update lies further in the past than its own. A move keeps both entries' windows and ages, and the
+entry from the ways takes the stash slot that was left. A move never overwrites and is not counted.
+A stash entry whose four candidates are live and younger than itself therefore stays in the stash.
+
+A frame's header test takes place within 40 cycles after its byte 23 is accepted, and its commit or
+clear within 64 cycles after its last byte, like the policer check and debit of the same frame.
 
 Each header and end-of-frame op has one time, the number of ticks up to and including the second
 cycle after it issues. It measures every age against that time and stamps what it writes with it.
@@ -719,6 +736,24 @@ The table is in drop-reason order: when several apply, the first is counted.
 The end status of a frame is good, truncated, bad FCS or size error. When several apply, truncation
 wins over a bad FCS and a bad FCS over a size error, and only the winner is counted. ``RX_FRAMES``
 counts every frame that got a decision.
+
+Truncation
+~~~~~~~~~~
+
+An input keeps the first 1,536 bytes of a longer frame and discards the rest. What leaves the
+input is a frame of 1,536 bytes that ends in error. A copy that cuts through ends with ``tuser`` set
+after the bytes kept, and a copy held until complete is dropped (``DROP_HELD_ERR``).
+
+The frame still ends at the input's own last beat, the one with ``tlast``, and not at the cut. That
+beat makes the frame's end-of-frame events: ``RX_TRUNC`` is counted, the pending bits are cleared,
+and the frame's policer debit and ``RULE_BYTES`` are taken. No read accepted before that beat
+includes the ``RX_TRUNC``, and a test may read it from the bound of `Counter timing`_ after that
+beat on.
+
+Every count and charge made at the end uses the length kept, 1,536 bytes, and not the length
+received. ``RULE_BYTES`` therefore counts the bytes that left the lookup, and the policer charges
+``w = 1,536 + 24``, plus 6 when the frame gains a tag, which is what its outputs carry. A frame cut by
+an input buffer overrun is treated the same way with the bytes kept before the cut.
 
 Express latency bound
 ---------------------
@@ -1226,6 +1261,60 @@ has ``64 + 8e`` to ``64 + 8e + 7``, and the global counters start at 96. Indices
    * - 103
      - ``SUP_RX``
      - supervision ops made from received frames
+
+Counter timing
+~~~~~~~~~~~~~~
+
+Every counter event belongs to a handshake at a port, given in the table below. A read accepted
+the number of cycles given or more after that handshake includes the event, and a read accepted
+before the handshake never does. A read accepted in between may or may not include it. The bounds
+are upper bounds only. An interrupt status bit is set by the same events as its counters and
+follows the same bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Handshake
+     - Cycles
+   * - ``RX_FRAMES``, ``RX_BAD_PATH``, ``RX_UNTAGGED``, ``CLS_DROP``, ``RX_OWN``, ``DUP_FWD``,
+       ``DUP_INTER``, ``DUP_HOST``, ``MODE_DROP``, ``SA_DROP``, ``LOCAL_DROP``, ``REBOOT_DROP``,
+       ``BEHIND``, ``NO_TARGET``, ``PROXY_REFUSED``, ``RULE_FRAMES``, ``RULE_POLICED``, and
+       ``RX_TRUNC`` of a header that finds the op queue full
+     - byte 23 of the frame accepted at its input
+     - 64
+   * - ``DROP_EXPRESS``, ``DROP_NORMAL``
+     - byte 23 of the frame accepted at its input
+     - 64
+   * - ``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_RUNT``, ``RX_TRUNC`` (truncation, and the first frame
+       after reset on A, B and the interlink), ``TWIN_LOSS``, ``STASH_OVF``, ``NODE_REFUSED`` of a
+       data frame, ``RULE_BYTES``
+     - last beat of the frame accepted at its input
+     - 96
+   * - ``SUP_RX``, ``NODE_REFUSED`` of a supervision op
+     - last beat of the supervision frame accepted at A or B
+     - 256
+   * - ``TX_FRAMES``, ``TX_ERR``, ``PRED_MISMATCH``
+     - last beat of the frame accepted at that output
+     - 4
+
+``TWIN_LOSS`` belongs to the frame whose end clears the bits a twin relied on, and ``STASH_OVF`` to
+the frame whose commit inserts the new source. A frame truncated at 1,536 bytes has its last beat
+where the input sees ``tlast`` (see `Truncation`_).
+
+Three counters have no bound of their own:
+
+* ``RX_TRUNC`` of the first frame after reset on the host input is counted when
+  ``s_host_tready`` first rises (see `Clock and reset`_), and every read accepted 8 cycles or more
+  after that rise includes it.
+* ``DROP_HELD_ERR`` counts a frame when its output comes to it in its queue, which can take any
+  time while the output sends other frames. It is never counted before the frame's last beat at
+  its input. It is in every read accepted after the output has spent 256 consecutive cycles
+  between frames (no frame started and not yet ended), when those cycles begin 96 cycles or more
+  after that last beat.
+* ``SUP_TX`` counts a frame when it is built, before any of it enters the host input, so every
+  read accepted after the frame's first beat on A or B includes it. At most one frame has been
+  built and not yet wholly entered the host input.
 
 Interrupts
 ~~~~~~~~~~
