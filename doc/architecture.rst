@@ -716,6 +716,41 @@ never come in consecutive cycles, and register reads of the RAM are at least fou
 unit bench (``dv/unit/counters``) drives every event line in every cycle with back-to-back
 register reads and checks every read against its own counts.
 
+Counter timing
+~~~~~~~~~~~~~~
+
+The specification ties every counter to a port handshake with a bound in cycles. Each bound comes
+from the pipeline as follows, and the larger ones leave room for arbitration waits.
+
+* Register path. A unit registers its event, ``crs_csr`` registers the whole vector once more, and
+  the pending count takes it at the end of that cycle. A read takes the pending count one or two
+  cycles after acceptance, so it includes every event that a unit registered at least one cycle
+  before the read was accepted, and none that a unit registers two cycles after it or later.
+* Outputs (4 cycles). The editor registers ``TX_FRAMES``, ``TX_ERR`` and ``PRED_MISMATCH`` in the
+  cycle after the last beat is accepted, so a read accepted two cycles after the beat includes them.
+* Header (64 cycles). A header op issues at most 38 cycles after byte 23, because its policer
+  check two cycles after issue falls within 40, and its events leave the lookup 7 cycles after
+  issue (``RX_FRAMES`` leaves the ingress one cycle later), so a read accepted 47 cycles after byte
+  23 includes them.
+* Queue drops (64 cycles). An egress answers admission one cycle after the first word arrives, at
+  most 48 cycles after byte 23, and registers the drop with the answer, so a read accepted 50
+  cycles after byte 23 includes it.
+* End of frame (96 cycles). An end op issues at most 56 cycles after the cycle that follows the
+  last beat, because its debit six cycles after issue falls within 64 cycles of the beat. Its
+  events (``RULE_BYTES``, ``STASH_OVF``, ``TWIN_LOSS`` and ``NODE_REFUSED``) leave the lookup at most
+  six cycles after issue, so a read accepted 64 cycles after the last beat includes them. The
+  ingress registers ``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_TRUNC`` and ``RX_RUNT`` two cycles after
+  the beat.
+* Supervision ops (256 cycles). A receiver queues the op two cycles after the last beat. The op
+  leaves the queue within 160 cycles and is issued within 64 more (``a_queue_wait`` and
+  ``a_issue_wait``), and ``SUP_RX`` leaves the lookup one cycle and ``NODE_REFUSED`` five cycles
+  after issue, so a read accepted 232 cycles after the last beat includes both.
+
+The two issue bounds, 38 cycles for a header op from its byte 23 and 56 cycles for an end op from
+the cycle after its last beat, are asserted on every input by ``a_header_issue`` and ``a_eof_issue``
+in ``crs_ingress_checker``. Nothing proves them. A host header op can wait behind its own previous
+end op, which is the longest case, and a ring end op waits for room in the node write buffer.
+
 Interrupts
 ~~~~~~~~~~
 

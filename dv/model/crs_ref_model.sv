@@ -1832,8 +1832,9 @@ module crs_ref_model;
       end else proxy_provisional[flight[port].sa] = 0;
     end
 
+    // A truncated frame is counted and charged with the bytes kept
     if (!flight[port].active) return;
-    cls_end(port, data.size());
+    cls_end(port, body.size());
 
     // Class maximum
     // An egress ends a frame at the last word of the pages it reserved, one

@@ -1716,7 +1716,7 @@ module crs_history_tb;
     repeat (3) @(negedge clk);
     if (base_name inside {"two_keys", "full_set", "random_small", "evict_twin", "evict_refused",
                           "evict_crowd", "set_race", "set_race_aged", "set_race_touch",
-                          "sweep_starve"})
+                          "sweep_starve", "stash_victim"})
       use_small = 1;
     rst_cycle();
 
@@ -1737,6 +1737,7 @@ module crs_history_tb;
       "set_race_full":  test_set_race();
       "set_race_aged":  test_set_race_aged();
       "set_race_touch": test_set_race_touch();
+      "stash_victim":   test_stash_victim();
       "random":         test_random(48, 20000, 0, 0);
       "random_many":    test_random(600, 20000, 0, 1);
       "random_small":   test_random(40, 10000, 1, 1);
@@ -1767,7 +1768,7 @@ module crs_history_tb;
            want_behind_min,
            want_behind_max
            ));
-    if (!allow_loss && !(base_name inside {"full_set", "set_race_aged", "set_race_touch"}) && seen_stash_ovf != 0)
+    if (!allow_loss && !(base_name inside {"full_set", "set_race_aged", "set_race_touch", "stash_victim"}) && seen_stash_ovf != 0)
       fail($sformatf("%0d stash overflow events with no set full", seen_stash_ovf));
     if (dup_checks == 0) fail("no response was checked");
     if (reloc_rate != 0 && reloc_slots == 0) fail("no relocation slot was driven");

@@ -243,3 +243,112 @@
       rst_cycle();
     end
   endtask
+
+  // STASH VICTIM ACROSS TWO SETS
+  // Set X is filled late and young, set Y early and old, and X's oldest ways reach the stash
+  // before Y's. The stash then holds X entries that entered first but were updated last, so a full
+  // stash must overwrite Y's entries, oldest update first, and keep X's. Every way entry stays
+  // younger than the stash entries of its set, so relocation moves nothing and the same
+  // prediction holds with relocation slots.
+  logic [47:0] two_way_key  [2][`CRS_WAYS];
+  longint      two_way_stamp[2][`CRS_WAYS];
+  bit          two_way_used [2][`CRS_WAYS];
+
+  function automatic void two_place(int set, logic [47:0] mac);
+    int way;
+    int oldest;
+    way = -1;
+    for (int w = 0; w < `CRS_WAYS; w++) if (!two_way_used[set][w] && way < 0) way = w;
+    if (way < 0) begin
+      for (int w = 0; w < `CRS_WAYS; w++)
+        if (way < 0 || two_way_stamp[set][w] < two_way_stamp[set][way]) way = w;
+      if (set_stash_key.size() == STASH) begin
+        oldest = 0;
+        foreach (set_stash_stamp[s]) if (set_stash_stamp[s] < set_stash_stamp[oldest]) oldest = s;
+        model_table.delete(set_stash_key[oldest]);
+        set_stash_key.delete(oldest);
+        set_stash_stamp.delete(oldest);
+        set_overflows++;
+      end
+      set_stash_key.push_back(two_way_key[set][way]);
+      set_stash_stamp.push_back(two_way_stamp[set][way]);
+    end
+    two_way_used[set][way]  = 1;
+    two_way_key[set][way]   = mac;
+    two_way_stamp[set][way] = ticks;
+  endfunction
+
+  task automatic two_insert(int set, logic [47:0] mac, logic [15:0] seq, int port);
+    next_tick();
+    frame(port, mac, seq, ALL_DIRS, 1, HIST_AT + 3);
+    two_place(set, mac);
+    drain();
+  endtask
+
+  task automatic victim_round();
+    localparam int X = 0;
+    localparam int Y = 1;
+    logic [47:0] xs[$];
+    logic [47:0] ys[$];
+    logic [15:0] seqs[logic [47:0]];
+    logic [47:0] y_base;
+    int half;
+    int row_bits;
+    bit apart;
+    half = `CRS_WAYS;
+    row_bits = use_small ? SMALL_ROW_W : 8;
+    crs_table_hash_pkg::colliding_macs(random_mac(), row_bits, 2 * half + 4, xs);
+
+    // Y shares no candidate slot with X
+    do begin
+      y_base = random_mac();
+      apart  = 1;
+      for (int w = 0; w < `CRS_WAYS; w++)
+        if (crs_table_hash_pkg::table_row(y_base, w, row_bits) ==
+            crs_table_hash_pkg::table_row(xs[0], w, row_bits))
+          apart = 0;
+    end while (!apart);
+    crs_table_hash_pkg::colliding_macs(y_base, row_bits, 2 * half, ys);
+    foreach (xs[i]) seqs[xs[i]] = 16'($urandom);
+    foreach (ys[i]) seqs[ys[i]] = 16'($urandom);
+    for (int s = 0; s < 2; s++) for (int w = 0; w < `CRS_WAYS; w++) two_way_used[s][w] = 0;
+    set_stash_key.delete();
+    set_stash_stamp.delete();
+
+    // Y's ways first, then X's ways and X's first half of the stash
+    for (int k = 0; k < half; k++) two_insert(Y, ys[k], seqs[ys[k]], k % 2);
+    for (int k = 0; k < 2 * half; k++) two_insert(X, xs[k], seqs[xs[k]], k % 2);
+
+    // Y's ways go to the stash last, with the oldest updates of all
+    for (int k = half; k < 2 * half; k++) two_insert(Y, ys[k], seqs[ys[k]], k % 2);
+    if (int'(stash_fill) != STASH)
+      fail($sformatf("stash holds %0d entries after two sets filled it", stash_fill));
+    if (seen_stash_ovf != set_overflows) fail("the stash overflowed before it was full");
+
+    // The next X key overwrites Y's oldest entry, not the X entry that entered first
+    two_insert(X, xs[2*half], seqs[xs[2*half]], 0);
+    if (model_table.exists(ys[0]) || !model_table.exists(xs[0]))
+      fail("the victim model does not pick the oldest update");
+    expect_dup(1, ys[0], seqs[ys[0]], DIR_FWD, 3'b000, 1'b0);
+    expect_dup(1, xs[0], seqs[xs[0]], DIR_FWD, DIR_FWD, 1'b0);
+
+    // Three more X keys take Y's remaining entries in update order
+    for (int k = 2 * half + 1; k < xs.size(); k++) two_insert(X, xs[k], seqs[xs[k]], k % 2);
+
+    foreach (xs[k]) expect_dup(k % 2, xs[k], seqs[xs[k]], DIR_FWD,
+                               model_table.exists(xs[k]) ? DIR_FWD : 3'b000, 1'b0);
+    foreach (ys[k]) expect_dup(k % 2, ys[k], seqs[ys[k]], DIR_FWD,
+                               model_table.exists(ys[k]) ? DIR_FWD : 3'b000, 1'b0);
+    if (seen_stash_ovf != set_overflows)
+      fail($sformatf("%0d stash overflows, %0d expected", seen_stash_ovf, set_overflows));
+  endtask
+
+  task automatic test_stash_victim();
+    tick_period = 40;
+    set_overflows = 0;
+    for (int round = 0; round < 6; round++) begin
+      victim_round();
+      if (failed) return;
+      rst_cycle();
+    end
+  endtask
