@@ -1309,9 +1309,9 @@ Three counters have no bound of their own:
   after that rise includes it.
 * ``DROP_HELD_ERR`` counts a frame when its output comes to it in its queue, which can take any
   time while the output sends other frames. It is never counted before the frame's last beat at
-  its input. It is in every read accepted after the output has spent 256 consecutive cycles
-  between frames (no frame started and not yet ended), when those cycles begin 96 cycles or more
-  after that last beat.
+  its input, or for a truncated frame before the beat of its byte 1,535. It is in every read
+  accepted after the output has spent 256 consecutive cycles between frames (no frame started and
+  not yet ended), when those cycles begin 96 cycles or more after the frame's last beat.
 * ``SUP_TX`` counts a frame when it is built, before any of it enters the host input, so every
   read accepted after the frame's first beat on A or B includes it. At most one frame has been
   built and not yet wholly entered the host input.
