@@ -129,6 +129,32 @@ module crs_ingress_checker #(
   a_rec_bound :
   assert property (rec_count <= 4'd8);
 
+  // OP ISSUE LATENCY
+  // The policer check two cycles after a header op's issue falls within 40 cycles of byte 23, and
+  // the debit seven cycles after an end op's issue within 64 of the last beat. The counter bounds
+  // of the specification rest on these two waits.
+  localparam longint HEADER_ISSUE_MAX = 38;  // from the byte 23 beat
+  localparam longint EOF_ISSUE_MAX = 56;  // from the cycle after the last beat
+  longint cycle_q;
+  longint pushed_q[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      pushed_q.delete();
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (op_valid && op_ready) void'(pushed_q.pop_front());
+      if (header_push || eof_pending_reg) pushed_q.push_back(cycle_q);
+    end
+  end
+
+  a_header_issue :
+  assert property (pushed_q.size() == 0 || eof_next_q || cycle_q - pushed_q[0] <= HEADER_ISSUE_MAX);
+
+  a_eof_issue :
+  assert property (pushed_q.size() == 0 || !eof_next_q || cycle_q - pushed_q[0] <= EOF_ISSUE_MAX);
+
   // DECISIONS
   a_decision_answers_header :
   assert property (dec_valid |-> headers_open_q != 0);
