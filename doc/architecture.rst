@@ -756,7 +756,10 @@ Interrupts
 
 Status bits are set from the registered event vector, and ``POLICER_DROP`` from the registered
 policer-drop event, so every bit rises two cycles after its event like the counters. ``irq`` is
-registered from ``IRQ_STATUS & IRQ_ENABLE``.
+registered from ``IRQ_STATUS & IRQ_ENABLE``. The counter bench's ``irq_window`` test places single
+events of every kind that sets a status bit up to four cycles either side of an ``IRQ_STATUS``
+read, and checks that a read accepted after the event's cycle sees the bit and one accepted before
+it does not.
 
 Memories
 --------

@@ -234,15 +234,27 @@ module crs_counters_tb;
     return `CRS_RULE_W'($urandom_range(RULES - 1));
   endfunction
 
+  // A single pulse of one line, or of a policed rule hit, in cycle pulse_at
+  localparam int PULSE_NONE = -1;
+  localparam int PULSE_POLICED = -2;
+  int     pulse_line = PULSE_NONE;
+  longint pulse_at;
+
   always @(negedge clk) begin
     for (int n = 0; n < EV_N; n++) begin
-      if (line_percent[n] <= 0) ev[n] <= 1'b0;
+      if (n == pulse_line) ev[n] <= (cycle == pulse_at);
+      else if (line_percent[n] <= 0) ev[n] <= 1'b0;
       else if (line_percent[n] >= 100) ev[n] <= 1'b1;
       else ev[n] <= $urandom_range(99) < line_percent[n];
     end
-    rule_hit_valid <= (cycle % 2 == 0) && ($urandom_range(99) < hit_percent);
+    if (pulse_line == PULSE_POLICED) begin
+      rule_hit_valid   <= (cycle == pulse_at);
+      rule_hit_policed <= 1'b1;
+    end else begin
+      rule_hit_valid   <= (cycle % 2 == 0) && ($urandom_range(99) < hit_percent);
+      rule_hit_policed <= $urandom_range(99) < policed_percent;
+    end
     rule_hit_index <= pick_rule();
-    rule_hit_policed <= $urandom_range(99) < policed_percent;
     rule_bytes_valid <= ((cycle + longint'(bytes_parity)) % 2 == 0) && !rule_bytes_valid &&
         ($urandom_range(
         99
@@ -367,6 +379,93 @@ module crs_counters_tb;
     read_all();
   endtask
 
+  // INTERRUPT STATUS TIMING
+  // A status bit follows the counters of its event: a read accepted after the cycle of the event
+  // sees the bit set, and a read accepted before it sees the bit clear.
+  localparam logic [`CRS_AXIL_ADDR_W-1:0] IRQ_STATUS = `CRS_REG_IRQ_STATUS;
+  longint irq_accepted;
+
+  always @(posedge clk) begin
+    if (rst_n && axil_arvalid && axil_arready && axil_araddr == IRQ_STATUS) irq_accepted = cycle;
+  end
+
+  typedef struct {
+    int line;
+    int bit_index;
+  } irq_source_t;
+
+  irq_source_t irq_sources[$];
+
+  task automatic list_irq_sources();
+    irq_sources.delete();
+    for (int p = 0; p < 4; p++) begin
+      irq_sources.push_back('{`CRS_EV_IN_BASE(p) + `CRS_EV_RX_BAD_FCS, `CRS_IRQ_RX_ERROR});
+      irq_sources.push_back('{`CRS_EV_IN_BASE(p) + `CRS_EV_RX_SIZE_ERR, `CRS_IRQ_RX_ERROR});
+      irq_sources.push_back('{`CRS_EV_IN_BASE(p) + `CRS_EV_RX_TRUNC, `CRS_IRQ_RX_ERROR});
+      irq_sources.push_back('{`CRS_EV_IN_BASE(p) + `CRS_EV_SA_DROP, `CRS_IRQ_SA_DROP});
+      irq_sources.push_back('{`CRS_EV_OUT_BASE(p) + `CRS_EV_DROP_EXPRESS, `CRS_IRQ_QUEUE_DROP});
+      irq_sources.push_back('{`CRS_EV_OUT_BASE(p) + `CRS_EV_DROP_NORMAL, `CRS_IRQ_QUEUE_DROP});
+      irq_sources.push_back('{`CRS_EV_OUT_BASE(p) + `CRS_EV_PRED_MISMATCH, `CRS_IRQ_PRED_MISMATCH});
+    end
+    irq_sources.push_back('{`CRS_EV_GLOBAL_BASE + `CRS_EV_BEHIND, `CRS_IRQ_BEHIND});
+    irq_sources.push_back('{`CRS_EV_GLOBAL_BASE + `CRS_EV_TWIN_LOSS, `CRS_IRQ_TWIN_LOSS});
+    irq_sources.push_back('{`CRS_EV_GLOBAL_BASE + `CRS_EV_STASH_OVF, `CRS_IRQ_STASH_OVF});
+    irq_sources.push_back('{`CRS_EV_GLOBAL_BASE + `CRS_EV_NODE_REFUSED, `CRS_IRQ_NODE_REFUSED});
+    irq_sources.push_back('{`CRS_EV_GLOBAL_BASE + `CRS_EV_PROXY_REFUSED, `CRS_IRQ_PROXY_REFUSED});
+    irq_sources.push_back('{PULSE_POLICED, `CRS_IRQ_POLICER_DROP});
+  endtask
+
+  task automatic test_irq_window();
+    int offsets[-8:8];
+    int source;
+    int delta;
+    int offset;
+    longint start;
+    logic [31:0] status;
+    bit bit_set;
+    quiet();
+    policed_percent = 0;
+    foreach (offsets[k]) offsets[k] = 0;
+    list_irq_sources();
+    repeat (300) @(posedge clk);
+    for (int trial = 0; trial < 40 * irq_sources.size(); trial++) begin
+      source = trial % irq_sources.size();
+      u_axil.write(IRQ_STATUS, 32'hFFFF_FFFF);
+      repeat (4) @(posedge clk);
+
+      // The read goes out four cycles after start, so the offsets cover both sides of the pulse
+      start = cycle;
+      delta = $urandom_range(7) - 3;
+      pulse_at = start + 4 + longint'(delta);
+      pulse_line = irq_sources[source].line;
+      repeat (3) @(posedge clk);
+      irq_accepted = -1;
+      u_axil.read(IRQ_STATUS, status);
+      while (cycle <= pulse_at + 2) @(posedge clk);
+      pulse_line = PULSE_NONE;
+
+      offset  = int'(irq_accepted - pulse_at);
+      bit_set = status[irq_sources[source].bit_index];
+      if (irq_accepted < 0) fail("the status read was not seen at acceptance");
+      else if (offset >= 1 && !bit_set)
+        fail($sformatf("status bit %0d clear in a read accepted %0d cycles after its event",
+                       irq_sources[source].bit_index, offset));
+      else if (offset <= -1 && bit_set)
+        fail($sformatf("status bit %0d set in a read accepted %0d cycles before its event",
+                       irq_sources[source].bit_index, -offset));
+      else if (offset < -8 || offset > 8) fail($sformatf("status read %0d cycles off", offset));
+      if (failed) return;
+      offsets[offset]++;
+    end
+    for (int k = -2; k <= 2; k++)
+      if (offsets[k] == 0) fail($sformatf("no status read accepted %0d cycles from its event", k));
+    $display("status reads by offset from the event: -2 %0d, -1 %0d, 0 %0d, 1 %0d, 2 %0d",
+             offsets[-2], offsets[-1], offsets[0], offsets[1], offsets[2]);
+
+    // The single pulses also went to the counters
+    repeat (6) settle_and_read_all();
+  endtask
+
   // RESET
   task automatic reset_block(int cycles);
     stop_reads();
@@ -477,6 +576,7 @@ module crs_counters_tb;
       "stress": test_stress();
       "wrap":   test_wrap();
       "reset":  test_reset();
+      "irq_window": test_irq_window();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
