@@ -1,16 +1,25 @@
 // Assertions bound into the hashed tables.
 `include "crs_defs.vh"
 
-module crs_hash_table_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        walk_begin,
-    input logic        walk_valid,
-    input logic        walk_ready,
-    input logic [47:0] walk_mac,
-    input logic        walk_busy,
-    input logic        walk_stash,
-    input logic [ 1:0] walk_mark
+module crs_hash_table_checker #(
+    parameter int WALK    = 0,
+    parameter int MARK_AT = 0,
+    parameter int DATA_W  = 2,
+    parameter int STASH   = 8,
+    parameter int ENTRY_W = 51
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    walk_begin,
+    input logic                    walk_valid,
+    input logic                    walk_ready,
+    input logic [            47:0] walk_mac,
+    input logic                    walk_busy,
+    input logic                    walk_stash,
+    input logic [             1:0] walk_mark,
+    input logic                    post_valid,
+    input logic [     ENTRY_W-1:0] post_entry,
+    input logic [STASH*DATA_W-1:0] stash_data
 );
 
   default clocking cb @(posedge clk);
@@ -44,6 +53,29 @@ module crs_hash_table_checker (
   a_begin_idle :
   assert property (walk_begin |-> !walk_busy && !walk_valid);
 
+  // MARKS WRITTEN
+  // A mark that outlives the walk after its own is read as a mark of the walk two later, whose
+  // parity is the same, and that walk would leave the entry out. Every way write and every visible
+  // stash mark must therefore name the latest walk.
+  localparam int M_SET = MARK_AT + 1;
+  localparam int M_PARITY = MARK_AT;
+
+  logic [STASH-1:0] stash_old_mark;
+
+  always_comb begin
+    for (int s = 0; s < STASH; s++) begin
+      stash_old_mark[s] = stash_data[s*DATA_W+M_SET] && (stash_data[s*DATA_W+M_PARITY] != walk_mark[0]);
+    end
+  end
+
+  a_post_mark :
+  assert property (WALK == 0 || !(post_valid && post_entry[M_SET] && (post_entry[M_PARITY] != walk_mark[0])))
+  else $error("way write carries the mark of an earlier walk");
+
+  a_stash_mark :
+  assert property (WALK == 0 || stash_old_mark == '0)
+  else $error("stash entry %b carries the mark of an earlier walk", stash_old_mark);
+
   c_third_walk :
   cover property (walk_begin && walks_q >= 2);
 
@@ -52,7 +84,13 @@ module crs_hash_table_checker (
 
 endmodule
 
-bind crs_hash_table crs_hash_table_checker u_hash_table_checker (
+bind crs_hash_table crs_hash_table_checker #(
+    .WALK   (WALK),
+    .MARK_AT(MARK_AT),
+    .DATA_W (DATA_W),
+    .STASH  (STASH),
+    .ENTRY_W(ENTRY_W)
+) u_hash_table_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .walk_begin(walk_begin),
@@ -61,5 +99,8 @@ bind crs_hash_table crs_hash_table_checker u_hash_table_checker (
     .walk_mac  (walk_mac),
     .walk_busy (walk_busy_reg),
     .walk_stash(walk_stash_reg),
-    .walk_mark (walk_mark)
+    .walk_mark (walk_mark),
+    .post_valid(post_valid),
+    .post_entry(post_entry),
+    .stash_data(stash_data)
 );

@@ -867,6 +867,135 @@ module crs_lookup_tb;
     expect_walk("walk 3", seen, stable);
   endtask
 
+  // Stash slot of a live MAC, or -1
+  task automatic find_in_stash(logic [47:0] mac, output int slot);
+    logic [31:0] words[WORDS];
+    slot = -1;
+    for (int n = 4 * `CRS_PROXY_ROWS; n < 4 * `CRS_PROXY_ROWS + 8; n++) begin
+      read_slot(`CRS_TBL_PROXY, n, words);
+      if (words[0] != 0 && {words[2][15:0], words[1]} == mac) slot = n;
+    end
+  endtask
+
+  task automatic pulse_tick();
+    @(negedge clk);
+    tick = 1'b1;
+    @(negedge clk);
+    tick = 1'b0;
+  endtask
+
+  // Five proxies share their four candidate rows, all ahead of a held walk. The fourth is learned
+  // during the first walk, so it carries that walk's mark, and the fifth waits in the stash. In the
+  // second walk, before the walk reaches their rows, ages are arranged so that relocation swaps the
+  // marked proxy into the stash. After the second walk a refresh makes it the youngest, and
+  // relocation swaps it back into a way. The third walk has the first walk's parity again. A
+  // refresh neither learns nor confirms a proxy, so the second and third walks must each hand over
+  // every proxy exactly once.
+  task automatic test_walk_swap();
+    localparam int ROW_BITS = `CRS_PROXY_ROW_W;
+    localparam int SETTLE = 400;
+    logic [47:0] basis[$];
+    logic [47:0] set[$];
+    logic [47:0] stable[$];
+    logic [47:0] anchor;
+    logic [47:0] base;
+    logic [47:0] marked;
+    logic [47:0] waiting;
+    logic [47:0] mac;
+    int seen[logic [47:0]];
+    int done_before;
+    int slot;
+    bit far;
+
+    row_kernel(ROW_BITS, basis);
+    if (basis.size() < 4) fail("proxy hash kernel too small");
+    anchor = '0;
+    while (anchor == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      if (row_of(mac, 0, ROW_BITS) == 1) anchor = mac;
+    end
+    base = '0;
+    while (base == '0) begin
+      mac = {16'h0200, 32'($urandom)};
+      far = 1'b1;
+      for (int w = 0; w < 4; w++) if (row_of(mac, w, ROW_BITS) < 16) far = 1'b0;
+      if (far) base = mac;
+    end
+    set.push_back(base);
+    for (int n = 1; n <= 4; n++) begin
+      mac = kernel_mac(base, basis, n);
+      for (int w = 0; w < 4; w++)
+      if (row_of(mac, w, ROW_BITS) != row_of(base, w, ROW_BITS))
+        fail("kernel MAC does not share its rows");
+      set.push_back(mac);
+    end
+    marked  = set[3];
+    waiting = set[4];
+
+    // three members fill three ways before any walk
+    frame(2, FAR_MAC, anchor, 16'd0, 16'h0800, 1'b0);
+    for (int n = 0; n < 3; n++) frame(2, FAR_MAC, set[n], 16'd0, 16'h0800, 1'b0);
+    repeat (20) @(negedge clk);
+
+    // first walk, held at the anchor while the last two members are learned
+    done_before = walk_done_count;
+    start_walk();
+    while (!(sup_proxy_valid && sup_proxy_mac == anchor)) begin
+      @(negedge clk);
+      if (walk_done_count != done_before) fail("walk 1 ended before the anchor");
+    end
+    frame(2, FAR_MAC, marked, 16'd0, 16'h0800, 1'b0);
+    frame(2, FAR_MAC, waiting, 16'd0, 16'h0800, 1'b0);
+    repeat (SETTLE) @(negedge clk);
+    find_in_stash(waiting, slot);
+    if (slot < 0) fail("fifth member of the set did not go to the stash");
+    finish_walk(done_before, seen);
+
+    // the two members learned during the walk may or may not be in it
+    foreach (seen[m])
+      if (seen[m] != 1) fail($sformatf("walk 1: %012x handed over %0d times", m, seen[m]));
+    seen.delete(marked);
+    seen.delete(waiting);
+    stable = '{anchor, set[0], set[1], set[2]};
+    expect_walk("walk 1", seen, stable);
+
+    // second walk, held at the anchor while the marked member is swapped into the stash
+    seen.delete();
+    done_before = walk_done_count;
+    start_walk();
+    while (!(sup_proxy_valid && sup_proxy_mac == anchor)) begin
+      @(negedge clk);
+      if (walk_done_count != done_before) fail("walk 2 ended before the anchor");
+    end
+    pulse_tick();
+    for (int n = 0; n < 3; n++) frame(2, FAR_MAC, set[n], 16'd1, 16'h0800, 1'b0);
+    frame(2, FAR_MAC, waiting, 16'd1, 16'h0800, 1'b0);
+    repeat (SETTLE) @(negedge clk);
+    if (walk_done_count != done_before) fail("walk 2 ended while held");
+    find_in_stash(marked, slot);
+    if (slot < 0) fail($sformatf("marked proxy %012x was not swapped into the stash", marked));
+    finish_walk(done_before, seen);
+    stable = '{anchor, set[0], set[1], set[2], set[3], set[4]};
+    expect_walk("walk 2", seen, stable);
+
+    // between walks, the marked member becomes the youngest and is swapped back into a way
+    pulse_tick();
+    frame(2, FAR_MAC, marked, 16'd1, 16'h0800, 1'b0);
+    repeat (SETTLE) @(negedge clk);
+    find_in_stash(marked, slot);
+    if (slot >= 0) fail($sformatf("proxy %012x was not swapped back into a way", marked));
+
+    // third walk, no ops
+    seen.delete();
+    done_before = walk_done_count;
+    start_walk();
+    finish_walk(done_before, seen);
+    if (!seen.exists(marked))
+      fail($sformatf("walk 3: proxy %012x missing, expected once (no op on it since walk 2)",
+                     marked));
+    expect_walk("walk 3", seen, stable);
+  endtask
+
   // Hundreds of random MACs fill the candidate slots of some, so the stash, relocation and the
   // write buffer all take part. Every slot is then read back, and each entry must show up exactly
   // once with the fields its ops gave it, wherever it was placed.
@@ -1173,6 +1302,7 @@ module crs_lookup_tb;
       "walk_relearn": test_walk_relearn();
       "walk_marks": test_walk_marks();
       "walk_race":  test_walk_race();
+      "walk_swap":  test_walk_swap();
       default:      fail("unknown test");
     endcase
     repeat (20) @(negedge clk);
