@@ -163,7 +163,9 @@ The block sends supervision rounds. A round is one frame for this node (TLV 23 w
 Every frame of a round has SA equal to our MAC and a supervision sequence number one above the
 previous frame's, starting from 0 after reset. A proxy is in a round at most once. A proxy that is
 learned, confirmed, removed or aged while a round runs may or may not be in it, and the order of
-the proxies in a round is free.
+the proxies in a round is free. An interlink frame whose SA is already a live proxy refreshes that
+proxy and does not count as learning it, and a proxy that the table moves between slots is still
+the same proxy.
 
 * The first round starts at the first tick after the reboot interval ends and ``MODE.ring_on`` is
   set. Each later round starts ``SUP_INTERVAL`` ticks after the previous one started, or when the
