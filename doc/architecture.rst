@@ -197,7 +197,8 @@ these rules:
 A one-bit parity aliases two walks later, so a mark must not outlive the walk after the one that
 set it. A mark of walk n is written only while walk n is the latest walk. When walk n + 1 starts,
 every such mark sits in a way entry, in the write buffer, or in an op between its read and its
-write. Ops drop it when they write, and the stash and the provisional record lose it at the start.
+write. Ops, relocation moves and relocation swaps drop it when they write, and the stash and the
+provisional record lose it at the start.
 Walk n + 1 reads every row, relocation writes only rows it has not reached, and a row is taken only
 once it is clean, so no mark of walk n is left in a row behind the walk. Any later write into such
 a row stores a mark of walk n + 1 or none. Hence no mark of walk n is left when walk n + 2 starts.
@@ -207,9 +208,13 @@ undoes an update, and an op that read the entry before the clear drops the old m
 with marks costs one more read per mark, and marks occur only on entries learned during the
 previous walk. The unit test ``walk_marks`` runs six walks with a proxy relearned into a way, one
 relearned into the stash and one confirmed two walks after its insert, and checks that every walk
-from the second on hands over each confirmed proxy exactly once. On every bench, the bound checker
-``crs_hash_table_checker`` asserts that no walk hands over a MAC twice. The node table is never
-walked and has no marks.
+from the second on hands over each confirmed proxy exactly once. The unit test ``walk_swap`` has
+relocation swap a proxy marked in walk n out of a way ahead of walk n + 1 and, after that walk, back
+into a way, and checks that walk n + 2 hands it over. The top test ``sup_walk_swap`` builds the
+same case from interlink frames and checks the supervision rounds. On every bench, the bound
+checker ``crs_hash_table_checker`` asserts that no walk hands over a MAC twice, that every way write
+carries no mark or one of the latest walk, and that no visible stash mark names an earlier walk.
+The node table is never walked and has no marks.
 
 .. list-table::
    :header-rows: 1

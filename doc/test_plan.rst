@@ -61,7 +61,10 @@ Features and their tests
    * - proxy walk for supervision rounds (Supervision, Sending)
      - ``lookup proxy_walk``, ``lookup walk_relearn`` (a proxy that ages out and is learned again
        during a walk is handed over once), ``lookup walk_marks`` (six walks after relearning into
-       a way and into the stash and a confirmation two walks late, each proxy once per walk)
+       a way and into the stash and a confirmation two walks late, each proxy once per walk),
+       ``lookup walk_swap`` and ``top sup_walk_swap`` (a proxy marked in one walk is swapped into
+       the stash during the next and back into a way after it, and the walk after that hands it
+       over)
    * - host supervision frames to A and B only (Host frames)
      - ``lookup host_sup``
    * - egress queues (Egress queues)

@@ -6,7 +6,8 @@ module crs_hash_table_checker #(
     parameter int MARK_AT = 0,
     parameter int DATA_W  = 2,
     parameter int STASH   = 8,
-    parameter int ENTRY_W = 51
+    parameter int ENTRY_W = 51,
+    parameter int ROW_W   = 7
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -19,7 +20,13 @@ module crs_hash_table_checker #(
     input logic [             1:0] walk_mark,
     input logic                    post_valid,
     input logic [     ENTRY_W-1:0] post_entry,
-    input logic [STASH*DATA_W-1:0] stash_data
+    input logic [STASH*DATA_W-1:0] stash_data,
+    input logic                    init_busy,
+    input logic                    lk_valid,
+    input logic                    sweep_hold,
+    input logic [       ROW_W-1:0] sweep_row,
+    input logic                    sweep_kill,
+    input logic                    stash_kill
 );
 
   default clocking cb @(posedge clk);
@@ -76,6 +83,28 @@ module crs_hash_table_checker #(
   assert property (WALK == 0 || stash_old_mark == '0)
   else $error("stash entry %b carries the mark of an earlier walk", stash_old_mark);
 
+  // SWEEP PROGRESS
+  // Only lookups and a walk take read cycles ahead of the sweep for long. Relocation reads at most
+  // every other cycle and the write buffer empties in a few, so once neither has been seen for
+  // SWEEP_QUIET cycles the sweep must have taken a row or removed an entry in that time.
+  localparam int SWEEP_QUIET = 32;
+  logic [ROW_W-1:0] sweep_row_q;
+  logic [7:0] sweep_waited;
+  logic [7:0] lookup_quiet;
+
+  always_ff @(posedge clk) begin
+    sweep_row_q <= sweep_row;
+    if (!rst_n || init_busy || sweep_kill || stash_kill || (sweep_row != sweep_row_q))
+      sweep_waited <= '0;
+    else if (sweep_waited != '1) sweep_waited <= sweep_waited + 1'b1;
+    if (!rst_n || init_busy || lk_valid || sweep_hold || walk_busy) lookup_quiet <= '0;
+    else if (lookup_quiet != '1) lookup_quiet <= lookup_quiet + 1'b1;
+  end
+
+  a_sweep_progress :
+  assert property (!(lookup_quiet >= 8'(SWEEP_QUIET) && sweep_waited >= 8'(SWEEP_QUIET)))
+  else $error("sweep made no progress in %0d quiet cycles", SWEEP_QUIET);
+
   c_third_walk :
   cover property (walk_begin && walks_q >= 2);
 
@@ -89,7 +118,8 @@ bind crs_hash_table crs_hash_table_checker #(
     .MARK_AT(MARK_AT),
     .DATA_W (DATA_W),
     .STASH  (STASH),
-    .ENTRY_W(ENTRY_W)
+    .ENTRY_W(ENTRY_W),
+    .ROW_W  (ROW_W)
 ) u_hash_table_checker (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -102,5 +132,11 @@ bind crs_hash_table crs_hash_table_checker #(
     .walk_mark (walk_mark),
     .post_valid(post_valid),
     .post_entry(post_entry),
-    .stash_data(stash_data)
+    .stash_data(stash_data),
+    .init_busy (init_busy_reg),
+    .lk_valid  (lk_valid),
+    .sweep_hold(sweep_hold),
+    .sweep_row (sweep_row_reg),
+    .sweep_kill(sweep_kill),
+    .stash_kill(stash_kill)
 );
