@@ -998,9 +998,11 @@ Time values are kept as 16-bit tick stamps, so a forget time or interval must be
 ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
 has removed it yet. History entries keep one more stamp bit, and the history sweep visits every row
 at least once in 61,440 cycles with the ring ports at line rate, so a history entry never reads as
-live again. A node or proxy entry that its sweep had not reached within 65,536 ticks of its last
-update would read as live again. Their sweep pass takes a few thousand cycles at line-rate load, so this
-cannot happen with ``TICK`` at 1,024 cycles or more. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+live again. A node or proxy entry reads as live again when its age wraps, 65,536 ticks after its
+last update, so its sweep must remove it within 65,536 minus the forget time ticks after it expires.
+Their sweep pass takes a few thousand cycles at line-rate load, so this cannot happen
+with ``TICK`` at 1,024 cycles or more and ``NODE_FORGET`` and ``PROXY_FORGET`` at 65,528 ticks or
+less. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
 
 Command registers
 ~~~~~~~~~~~~~~~~~
