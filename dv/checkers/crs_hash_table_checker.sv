@@ -26,7 +26,8 @@ module crs_hash_table_checker #(
     input logic                    sweep_hold,
     input logic [       ROW_W-1:0] sweep_row,
     input logic                    sweep_kill,
-    input logic                    stash_kill
+    input logic                    stash_kill,
+    input logic                    move
 );
 
   default clocking cb @(posedge clk);
@@ -84,9 +85,10 @@ module crs_hash_table_checker #(
   else $error("stash entry %b carries the mark of an earlier walk", stash_old_mark);
 
   // SWEEP PROGRESS
-  // Only lookups and a walk take read cycles ahead of the sweep for long. Relocation reads at most
-  // every other cycle and the write buffer empties in a few, so once neither has been seen for
-  // SWEEP_QUIET cycles the sweep must have taken a row or removed an entry in that time.
+  // Lookups, a walk and a chain of relocation moves can each keep the read port or the write
+  // buffer from the sweep for a long time. A relocation read that moves nothing takes at most
+  // every other cycle, and the buffer then empties in a few, so once none of the three has been
+  // seen for SWEEP_QUIET cycles the sweep must have taken a row or removed an entry in that time.
   localparam int SWEEP_QUIET = 32;
   logic [ROW_W-1:0] sweep_row_q;
   logic [7:0] sweep_waited;
@@ -97,7 +99,7 @@ module crs_hash_table_checker #(
     if (!rst_n || init_busy || sweep_kill || stash_kill || (sweep_row != sweep_row_q))
       sweep_waited <= '0;
     else if (sweep_waited != '1) sweep_waited <= sweep_waited + 1'b1;
-    if (!rst_n || init_busy || lk_valid || sweep_hold || walk_busy) lookup_quiet <= '0;
+    if (!rst_n || init_busy || lk_valid || sweep_hold || walk_busy || move) lookup_quiet <= '0;
     else if (lookup_quiet != '1) lookup_quiet <= lookup_quiet + 1'b1;
   end
 
@@ -138,5 +140,6 @@ bind crs_hash_table crs_hash_table_checker #(
     .sweep_hold(sweep_hold),
     .sweep_row (sweep_row_reg),
     .sweep_kill(sweep_kill),
-    .stash_kill(stash_kill)
+    .stash_kill(stash_kill),
+    .move      (move)
 );
