@@ -445,6 +445,9 @@ excluded. ``make coverage`` prints the hits of each.
      - ``crs_hash_table_checker``
      - a third proxy walk starts, so a walk parity comes round again, and a walk hands over a proxy
        from the stash
+   * - ``c_swap_old_mark``
+     - ``crs_hash_table_checker``
+     - relocation swaps a proxy that still carries the previous walk's mark into the stash
    * - ``c_walk_step``
      - ``crs_egress_queue_checker``
      - the page walker steps through the links of a dropped or kept frame while pages are returned

@@ -27,7 +27,9 @@ module crs_hash_table_checker #(
     input logic [       ROW_W-1:0] sweep_row,
     input logic                    sweep_kill,
     input logic                    stash_kill,
-    input logic                    move
+    input logic                    move,
+    input logic                    stash_swap,
+    input logic [      DATA_W-1:0] swap_data
 );
 
   default clocking cb @(posedge clk);
@@ -107,6 +109,9 @@ module crs_hash_table_checker #(
   assert property (!(lookup_quiet >= 8'(SWEEP_QUIET) && sweep_waited >= 8'(SWEEP_QUIET)))
   else $error("sweep made no progress in %0d quiet cycles", SWEEP_QUIET);
 
+  c_swap_old_mark :
+  cover property (WALK != 0 && stash_swap && swap_data[M_SET] && (swap_data[M_PARITY] != walk_mark[0]));
+
   c_third_walk :
   cover property (walk_begin && walks_q >= 2);
 
@@ -141,5 +146,7 @@ bind crs_hash_table crs_hash_table_checker #(
     .sweep_row (sweep_row_reg),
     .sweep_kill(sweep_kill),
     .stash_kill(stash_kill),
-    .move      (move)
+    .move      (move),
+    .stash_swap(stash_swap),
+    .swap_data (merged[swap_way_reg][DATA_W-1:0])
 );

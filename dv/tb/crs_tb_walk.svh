@@ -3,13 +3,14 @@
 
 // WALK MARK THROUGH THE STASH
 // Forty holder proxies fill the first rows of way 0, so that each walk spends thousands of cycles
-// below the rows of a set of five proxies that share all four candidate rows. The fourth member
-// is learned while the first walk runs and the fifth waits in the stash. Ticks are long, so that
-// every stamp written in the first cycles of a round is the same. At the start of the second
-// round the other members are refreshed first and the one in the stash last, which leaves the
-// fourth member the only entry older than it, and relocation swaps the two. After that round the
-// fourth member is refreshed, becomes the youngest and is swapped back into a way. No op touches
-// it during the third round, so that round must carry it, like every other proxy.
+// below the rows of a set of five proxies that share all four candidate rows. After one round
+// without changes, the fourth member is learned while the next walk runs and the fifth waits in
+// the stash. Ticks are long, so that every stamp written in the first cycles of a round is the
+// same. At the start of the round after that the other members are refreshed first and the one in
+// the stash last, which leaves the fourth member the only entry older than it, and relocation
+// swaps the two. After that round the fourth member is refreshed, becomes the youngest and is
+// swapped back into a way. No op touches it during the round that follows, which has the parity
+// of the round it was learned in, so that round must carry it like every other proxy.
 localparam int SWAP_TICK = 3000;
 localparam int SWAP_INTERVAL = 6;  // ticks, so that each round settles before the next
 localparam int SWAP_HOLDERS = 40;
@@ -68,7 +69,7 @@ task automatic test_sup_walk_swap();
   start_rounds(SWAP_TICK, SWAP_INTERVAL);
   wait_sup_rounds(1);
 
-  // First round after that, walk held in the holder rows
+  // Next round, walk held in the holder rows
   wait_sup_rounds(1);
   swap_refresh(marked);
   for (int i = 0; i < 3; i++) swap_refresh(set[i]);
@@ -77,7 +78,7 @@ task automatic test_sup_walk_swap();
   if (slot < 4 * WIDE_ROWS)
     fail($sformatf("fifth set member %012h in slot %0d, not the stash", waiting, slot));
 
-  // Second round, the marked member swapped into the stash ahead of the walk
+  // Round after, the marked member swapped into the stash ahead of the walk
   wait_sup_rounds(1);
   for (int i = 0; i < 3; i++) swap_refresh(set[i]);
   swap_refresh(waiting);
@@ -85,7 +86,7 @@ task automatic test_sup_walk_swap();
   find_entry(`CRS_TBL_PROXY, marked, slot, words);
   if (slot < 4 * WIDE_ROWS)
     fail($sformatf(
-         "set member %012h learned in the first round was not swapped into the stash", marked));
+         "set member %012h learned in the round before was not swapped into the stash", marked));
 
   // Between rounds, swapped back into a way
   swap_refresh(marked);
@@ -94,7 +95,7 @@ task automatic test_sup_walk_swap();
   if (slot < 0 || slot >= 4 * WIDE_ROWS)
     fail($sformatf("set member %012h in slot %0d, not swapped back into a way", marked, slot));
 
-  // Third round, checked with every other round at the end
+  // Round with the marked parity again, checked with every other round at the end
   wait_sup_rounds(1);
   stop_rounds();
 endtask
