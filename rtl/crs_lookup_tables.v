@@ -254,8 +254,9 @@ module crs_lookup_tables (
 
   // AGE CHECK
   // A node is fresh while either port saw it within the forget time, a proxy
-  // while its own stamp is. Stamps wrap, and forget times stay below half the
-  // stamp range. A provisional proxy is pinned until its frame ends.
+  // while its own stamp is. Stamps wrap, so the sweep must remove an expired
+  // entry before its age wraps past the forget time. A provisional proxy is
+  // pinned until its frame ends.
   function node_is_fresh;
     input [NODE_DATA_W-1:0] data;
     input [STAMP_W-1:0] now_stamp;
