@@ -50,6 +50,7 @@ module crs_history_stash #(
   reg [STASH-1:0] live;
   reg [STASH*STASH-1:0] older;  // bit i*STASH+j: entry i is older than j, ties to the lower
   reg [STASH*STASH-1:0] older_reg;
+  reg [STASH-1:0] ranked_reg;  // valid when older_reg was taken
 
   // SEARCH
   always @(*) begin : b_search
@@ -113,8 +114,10 @@ module crs_history_stash #(
   // The oldest entry not yet tried goes first. The choice is made from
   // registered state, so it can be two cycles old when a relocation takes it.
   // That is safe because the relocation looks the entry up again by MAC and
-  // moves nothing when it is gone or stale.
-  wire [STASH-1:0] untried = valid_reg & ~tried_reg;
+  // moves nothing when it is gone or stale. An entry that was invalid a cycle
+  // ago waits one cycle more, because the registered order still ranks it by
+  // the stamp it held then, which may be unreset or not a tick count.
+  wire [STASH-1:0] untried = valid_reg & ranked_reg & ~tried_reg;
   reg  [STASH-1:0] pick;
 
   always @(*) begin : b_pick
@@ -129,8 +132,10 @@ module crs_history_stash #(
   always @(posedge clk) begin
     if (!rst_n) begin
       move_valid <= 1'b0;
+      ranked_reg <= {STASH{1'b0}};
     end else begin
       move_valid <= |untried;
+      ranked_reg <= valid_reg;
     end
     move_index <= pick_index;
     move_mac   <= entry_reg[pick_index][F_MAC+:48];
