@@ -267,6 +267,15 @@ the init walk) without finding a fault.
      - A joining frame is linked only behind a frame still queued, because an empty queue takes the
        new frame as its head.
      - ``top express_latency``, ``a_read_after_write`` in the queue checker
+   * - The history stash chose its relocation candidate from an age order registered a cycle
+       earlier, so in the cycle after a place was filled the new entry was ranked by the stamp of the
+       invalid entry it replaced. That stamp is the unreset power-up value or the 0 that the init
+       walk and the sweep write, so the relocation order depended on initial values. The
+       equivalence proof of mutant m50, which starts the tick count one lower, found it.
+     - requirement missed
+     - A stash entry is offered only once the order was taken while it was valid, one cycle after
+       its place is filled.
+     - ``dv/mutants/equivalent.sh m50``, every history test
 
 Review of the counter RAM, walk marks, history ages, frame choice and clock gates
 ---------------------------------------------------------------------------------
