@@ -129,8 +129,13 @@ module history_miter (
   endfunction
 
   // A relocation carries its entry's stamp in the 16-bit sequence field.
-  function automatic logic [15:0] carried(input logic [`CRS_HOPK_W-1:0] kind, input logic read);
-    return (kind == `CRS_HOPK_NONE && !read) ? 16'd1 : 16'd0;
+  function automatic logic relocation(input logic [`CRS_HOPK_W-1:0] kind, input logic read);
+    return kind == `CRS_HOPK_NONE && !read;
+  endfunction
+
+  function automatic logic seq_related(input logic [15:0] gold, input logic [15:0] gate,
+                                       input logic [`CRS_HOPK_W-1:0] kind, input logic read);
+    return gate == gold - {15'd0, relocation(kind, read)};
   endfunction
 
   // CONTROL AND TABLES
@@ -181,11 +186,12 @@ module history_miter (
         related(u_gold.g_way[1].u_ram.g_flops.mem[1], u_gate.g_way[1].u_ram.g_flops.mem[1]);
 
     // A stash entry is valid by the stash's own bit, and then holds a valid way entry.
-    stash_related =
-        (!u_gold.u_stash.valid_reg[0] || (u_gold.u_stash.entry_reg[0][0] &&
-         same_entry(u_gold.u_stash.entry_reg[0], u_gate.u_stash.entry_reg[0]))) &&
-        (!u_gold.u_stash.valid_reg[1] || (u_gold.u_stash.entry_reg[1][0] &&
-         same_entry(u_gold.u_stash.entry_reg[1], u_gate.u_stash.entry_reg[1])));
+    stash_related = (!u_gold.u_stash.valid_reg[0] ||
+                     (u_gold.u_stash.entry_reg[0][0] &&
+                      same_entry(u_gold.u_stash.entry_reg[0], u_gate.u_stash.entry_reg[0]))) &&
+        (!u_gold.u_stash.valid_reg[1] ||
+         (u_gold.u_stash.entry_reg[1][0] &&
+          same_entry(u_gold.u_stash.entry_reg[1], u_gate.u_stash.entry_reg[1])));
 
     offer_related = !u_gold.u_stash.move_valid ||
         ((u_gold.u_stash.move_index == u_gate.u_stash.move_index) &&
@@ -214,7 +220,7 @@ module history_miter (
          (u_gold.s1_rows_reg == u_gate.s1_rows_reg) &&
          (u_gold.s1_place_reg == u_gate.s1_place_reg) &&
          (u_gold.s1_index_reg == u_gate.s1_index_reg) &&
-         (u_gate.s1_seq_reg == u_gold.s1_seq_reg - carried(u_gold.s1_kind_reg, u_gold.s1_read_reg)));
+         seq_related(u_gold.s1_seq_reg, u_gate.s1_seq_reg, u_gold.s1_kind_reg, u_gold.s1_read_reg));
 
     pipe_s2 = !u_gold.s2_valid_reg ||
         ((u_gold.s2_kind_reg == u_gate.s2_kind_reg) &&
@@ -223,7 +229,7 @@ module history_miter (
          (u_gold.s2_rows_reg == u_gate.s2_rows_reg) &&
          (u_gold.s2_place_reg == u_gate.s2_place_reg) &&
          (u_gold.s2_index_reg == u_gate.s2_index_reg) &&
-         (u_gate.s2_seq_reg == u_gold.s2_seq_reg - carried(u_gold.s2_kind_reg, u_gold.s2_read_reg)));
+         seq_related(u_gold.s2_seq_reg, u_gate.s2_seq_reg, u_gold.s2_kind_reg, u_gold.s2_read_reg));
 
     pipe_s3 = !u_gold.s3_valid_reg ||
         ((u_gold.s3_kind_reg == u_gate.s3_kind_reg) &&
@@ -232,9 +238,9 @@ module history_miter (
          (u_gold.s3_rows_reg == u_gate.s3_rows_reg) &&
          (u_gold.s3_place_reg == u_gate.s3_place_reg) &&
          (u_gold.s3_index_reg == u_gate.s3_index_reg) &&
-         (u_gate.s3_seq_reg == u_gold.s3_seq_reg - carried(u_gold.s3_kind_reg, u_gold.s3_read_reg)) &&
-         (carried(u_gold.s3_kind_reg, u_gold.s3_read_reg) == 16'd0 ||
-          u_gold.s3_move_elapsed_reg == u_gate.s3_move_elapsed_reg));
+         seq_related(u_gold.s3_seq_reg, u_gate.s3_seq_reg, u_gold.s3_kind_reg, u_gold.s3_read_reg)
+        && (!relocation(u_gold.s3_kind_reg, u_gold.s3_read_reg) ||
+            u_gold.s3_move_elapsed_reg == u_gate.s3_move_elapsed_reg));
 
     pipe_s3_ways = 1'b1;
     for (int w = 0; w < WAYS; w++) begin
@@ -247,8 +253,9 @@ module history_miter (
 
     pipe_rdata = !(u_gold.s2_valid_reg || u_gold.s3_valid_reg ||
                    u_gold.sweep_state_reg == SWEEP_CHECK) ||
-        (related(u_gold.g_way[0].u_ram.g_flops.rdata_reg, u_gate.g_way[0].u_ram.g_flops.rdata_reg) &&
-         related(u_gold.g_way[1].u_ram.g_flops.rdata_reg, u_gate.g_way[1].u_ram.g_flops.rdata_reg));
+        (related(u_gold.g_way[0].u_ram.g_flops.rdata_reg,
+                 u_gate.g_way[0].u_ram.g_flops.rdata_reg) &&
+        related(u_gold.g_way[1].u_ram.g_flops.rdata_reg, u_gate.g_way[1].u_ram.g_flops.rdata_reg));
 
     // own and other compare sequences, which a relocation does not carry
     pipe_s4 = !u_gold.s4_valid_reg ||
@@ -264,30 +271,29 @@ module history_miter (
          (u_gold.s4_row_reg == u_gate.s4_row_reg) &&
          (u_gold.s4_stash_index_reg == u_gate.s4_stash_index_reg) &&
          related(u_gold.s4_entry_reg, u_gate.s4_entry_reg) &&
-         (u_gate.s4_now_reg == u_gold.s4_now_reg - 1'b1) &&
-         (!u_gold.s4_move_reg || u_gold.s4_move_elapsed_reg == u_gate.s4_move_elapsed_reg) &&
-         (u_gold.s4_kind_reg == `CRS_HOPK_NONE ||
-          (u_gold.s4_seq_reg == u_gate.s4_seq_reg &&
-           u_gold.s4_own_reg == u_gate.s4_own_reg &&
-           u_gold.s4_other_reg == u_gate.s4_other_reg)));
+        (u_gate.s4_now_reg == u_gold.s4_now_reg - 1'b1) &&
+        (!u_gold.s4_move_reg || u_gold.s4_move_elapsed_reg == u_gate.s4_move_elapsed_reg) &&
+        (u_gold.s4_kind_reg == `CRS_HOPK_NONE ||
+         (u_gold.s4_seq_reg == u_gate.s4_seq_reg && u_gold.s4_own_reg == u_gate.s4_own_reg &&
+          u_gold.s4_other_reg == u_gate.s4_other_reg)));
 
     pipe_s5 = !u_gold.s5_write_reg ||
         ((u_gold.s5_way_reg == u_gate.s5_way_reg) &&
          (u_gold.s5_row_reg == u_gate.s5_row_reg) &&
          same_entry(u_gold.s5_entry_reg, u_gate.s5_entry_reg) &&
-         (u_gold.s5_elapsed_reg == u_gate.s5_elapsed_reg));
+        (u_gold.s5_elapsed_reg == u_gate.s5_elapsed_reg));
 
     pipe_s6 = !u_gold.s6_write_reg ||
         ((u_gold.s6_way_reg == u_gate.s6_way_reg) &&
          (u_gold.s6_row_reg == u_gate.s6_row_reg) &&
          same_entry(u_gold.s6_entry_reg, u_gate.s6_entry_reg) &&
-         (u_gold.s6_elapsed_reg == u_gate.s6_elapsed_reg));
+        (u_gold.s6_elapsed_reg == u_gate.s6_elapsed_reg));
 
     pipe_s7 = !u_gold.s7_write_reg ||
         ((u_gold.s7_way_reg == u_gate.s7_way_reg) &&
          (u_gold.s7_row_reg == u_gate.s7_row_reg) &&
          same_entry(u_gold.s7_entry_reg, u_gate.s7_entry_reg) &&
-         (u_gold.s7_elapsed_reg == u_gate.s7_elapsed_reg));
+        (u_gold.s7_elapsed_reg == u_gate.s7_elapsed_reg));
   end
 
   // INPUTS
