@@ -1,5 +1,7 @@
 // AXI4-Stream byte sink that collects frames from one output port.
-module crs_axis_sink (
+module crs_axis_sink #(
+    parameter int STREAM = 0
+) (
     input  logic         clk,
     input  logic         rst_n,
     input  longint       cycle,
@@ -20,37 +22,42 @@ module crs_axis_sink (
   localparam int CREDIT_LIMIT = CREDIT_BYTE + CREDIT_STEP - 1;  // keeps the fraction, allows no burst
 
   // COLLECTED FRAMES
-  byte unsigned       frame_bytes          [$];
-  int                 frame_length         [$];
-  bit                 frame_error          [$];
-  longint             frame_first_cycle    [$];
-  longint             frame_last_cycle     [$];
-  int                 frame_epoch          [$];  // resets seen before the frame
-  int                 frames_seen;
-  int                 resets_seen;
+  byte unsigned frame_bytes[$];
+  int frame_length[$];
+  bit frame_error[$];
+  longint frame_first_cycle[$];
+  longint frame_last_cycle[$];
+  int frame_epoch[$];  // resets seen before the frame
+  int frames_seen;
+  int resets_seen;
 
   // RESET MARKER
-  bit                 want_marker;
-  int                 beats_before_marker;
-  int                 markers_seen;
+  bit want_marker;
+  int beats_before_marker;
+  int markers_seen;
 
   // PROTOCOL CHECK
-  int                 protocol_errors;
-  string              first_protocol_error;
+  int protocol_errors;
+  string first_protocol_error;
 
-  int                 mode;
-  int                 random_percent;
-  int                 credit;
-  bit                 in_frame;
-  bit                 presented;
-  bit                 last_rst_n;
-  int                 reset_cycles;
-  longint             current_first;
-  byte unsigned       current_bytes        [$];
-  bit                 hold_valid;
-  logic         [9:0] hold_beat;
+  int mode;
+  int random_percent;
+  int unsigned ready_state;  // own generator, so that tready draws leave $urandom alone
+  int credit;
+  bit in_frame;
+  bit presented;
+  bit last_rst_n;
+  int reset_cycles;
+  longint current_first;
+  byte unsigned current_bytes[$];
+  bit hold_valid;
+  logic [9:0] hold_beat;
 
-  initial begin
+  initial begin : g_setup
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    ready_state = 32'(seed) * 32'hC2B2_AE35 + 32'(STREAM) * 32'h27D4_EB2F + 32'h1656_67B1;
+    if (ready_state == 0) ready_state = 1;
     mode = READY_LINE;
     random_percent = 50;
     credit = CREDIT_BYTE;
@@ -67,6 +74,13 @@ module crs_axis_sink (
     hold_valid = 0;
     s_tready = 1'b0;
   end
+
+  function automatic int unsigned ready_next();
+    ready_state = ready_state ^ (ready_state << 13);
+    ready_state = ready_state ^ (ready_state >> 17);
+    ready_state = ready_state ^ (ready_state << 5);
+    return ready_state;
+  endfunction
 
   function automatic void set_mode(int value, int percent = 50);
     mode = value;
@@ -156,7 +170,7 @@ module crs_axis_sink (
     case (mode)
       READY_LINE:   s_tready <= credit >= CREDIT_BYTE || want_marker;
       READY_ALWAYS: s_tready <= 1'b1;
-      READY_RANDOM: s_tready <= $urandom_range(99) < random_percent || want_marker;
+      READY_RANDOM: s_tready <= ready_next() % 100 < random_percent || want_marker;
       default:      s_tready <= want_marker;
     endcase
   end

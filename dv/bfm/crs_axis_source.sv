@@ -1,5 +1,7 @@
 // AXI4-Stream byte source for one frame port.
-module crs_axis_source (
+module crs_axis_source #(
+    parameter int STREAM = 0
+) (
     input  logic         clk,
     input  logic         rst_n,
     input  longint       cycle,
@@ -34,6 +36,8 @@ module crs_axis_source (
   int           pace;
   int           full_gap_cycles;
   bit           noise;  // random tdata, tlast and tuser where they carry no meaning
+  int unsigned  noise_state;
+  int unsigned  noise_bits;
   int           credit;
   int           byte_index;
   int           stall_left;
@@ -41,12 +45,27 @@ module crs_axis_source (
   bit           in_frame;
   bit           stall_done;
 
-  initial begin
+  // NOISE
+  // Noise comes from a generator of its own and never from $urandom. Verilator evaluates
+  // $urandom in "noise ? $urandom : 0" even with noise clear, so every idle cycle took numbers
+  // from the test's stream and the design's timing changed what a seed draws.
+  initial begin : g_setup
+    int seed;
     pace = PACE_LINE;
     full_gap_cycles = 0;
     noise = 0;
     frames_sent = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    noise_state = 32'(seed) * 32'h9E37_79B9 + 32'(STREAM) * 32'h85EB_CA6B + 32'h2545_F491;
+    if (noise_state == 0) noise_state = 1;
   end
+
+  function automatic int unsigned noise_next();
+    noise_state = noise_state ^ (noise_state << 13);
+    noise_state = noise_state ^ (noise_state >> 17);
+    noise_state = noise_state ^ (noise_state << 5);
+    return noise_state;
+  endfunction
 
   function automatic void set_pace(int value, int gap_cycles = 0);
     pace = value;
@@ -144,12 +163,19 @@ module crs_axis_source (
         m_tdata  <= pending_bytes[0];
         m_tlast  <= byte_index == pending_length[0] - 1;
         if (byte_index == pending_length[0] - 1) m_tuser <= pending_bad_fcs[0];
-        else m_tuser <= noise ? 1'($urandom) : 1'b0;
+        else if (noise) m_tuser <= 1'(noise_next());
+        else m_tuser <= 1'b0;
+      end else if (noise) begin
+        noise_bits = noise_next();
+        m_tvalid <= 1'b0;
+        m_tdata  <= noise_bits[7:0];
+        m_tlast  <= noise_bits[8];
+        m_tuser  <= noise_bits[9];
       end else begin
         m_tvalid <= 1'b0;
-        m_tdata  <= noise ? 8'($urandom) : 8'h00;
-        m_tlast  <= noise ? 1'($urandom) : 1'b0;
-        m_tuser  <= noise ? 1'($urandom) : 1'b0;
+        m_tdata  <= 8'h00;
+        m_tlast  <= 1'b0;
+        m_tuser  <= 1'b0;
       end
     end
   end

@@ -149,7 +149,9 @@ module crs_tb;
   genvar gp;
   generate
     for (gp = 0; gp < 4; gp++) begin : g_port
-      crs_axis_source u_source (
+      crs_axis_source #(
+          .STREAM(gp)
+      ) u_source (
           .clk     (clk),
           .rst_n   (source_rst_n),
           .cycle   (cycle),
@@ -160,7 +162,9 @@ module crs_tb;
           .m_tuser (in_tuser[gp])
       );
 
-      crs_axis_sink u_sink (
+      crs_axis_sink #(
+          .STREAM(gp)
+      ) u_sink (
           .clk     (clk),
           .rst_n   (rst_n),
           .cycle   (cycle),

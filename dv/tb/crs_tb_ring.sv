@@ -204,7 +204,9 @@ module crs_tb_ring;
   genvar gp;
   generate
     for (gp = 0; gp < 4; gp++) begin : g_port
-      crs_axis_source u_source (
+      crs_axis_source #(
+          .STREAM(gp)
+      ) u_source (
           .clk     (clk),
           .rst_n   (rst_n),
           .cycle   (cycle),
@@ -215,7 +217,9 @@ module crs_tb_ring;
           .m_tuser (src_tuser[gp])
       );
 
-      crs_axis_sink u_sink (
+      crs_axis_sink #(
+          .STREAM(gp)
+      ) u_sink (
           .clk     (clk),
           .rst_n   (rst_n),
           .cycle   (cycle),
