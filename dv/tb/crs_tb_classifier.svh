@@ -1292,7 +1292,9 @@ endfunction
 // RANDOM RULES WITH POLICERS
 // As the random rule test, with the police action on about half the rules and random
 // (sigma, rho, C) on most of their policers. Frames go one at a time, and a frame whose
-// policer check would fall inside the refill band is held back until it is clear.
+// policer check would fall inside the refill band is held back until it is clear. The first
+// policed rule of each round keeps an empty policer, matches one field and sends to every
+// output, so that every seed meets policer drops and not only those that drain a bucket.
 task automatic test_cls_random_police();
   bit [127:0] value;
   bit [127:0] mask;
@@ -1334,7 +1336,7 @@ task automatic test_cls_random_police();
       police = k < 4;
 
       // A policed rule matches on one field at most, so that it sees a share of the traffic
-      field  = $urandom_range(police ? 4 : 9);
+      field  = $urandom_range(police ? (k == 0 ? 3 : 4) : 9);
       if (field == 0 || (!police && $urandom_range(2) == 0))
         match_da(value, mask, das[$urandom_range(4)]);
       if (field == 1 || (!police && $urandom_range(3) == 0))
@@ -1346,7 +1348,7 @@ task automatic test_cls_random_police();
       if (!police)
         for (int f = 0; f < 6; f++)
         if ($urandom_range(5) == 0) match_flag(value, mask, f, $urandom_range(1));
-      egress = $urandom_range(1, 15);
+      egress = k == 0 ? 4'hF : 4'($urandom_range(1, 15));
       express = $urandom_range(3) == 0;
       host_copy = $urandom_range(4) == 0;
       skip_dup = $urandom_range(4) == 0;
@@ -1356,7 +1358,7 @@ task automatic test_cls_random_police();
       install_rule(index, value, mask, action);
 
       // Most policers get random values, the rest stay empty and drop every frame
-      if (action[`CRS_ACT_POLICE] && $urandom_range(4) != 0) begin
+      if (action[`CRS_ACT_POLICE] && k != 0 && $urandom_range(4) != 0) begin
         rho   = 100 + $urandom_range(12000);
         sigma = 60 + $urandom_range(2000);
         peak  = rho + 1 + $urandom_range(2 * LINE_RATE);
