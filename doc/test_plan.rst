@@ -18,6 +18,12 @@ initial state with all bound checkers on, and tshark checks every output pcap.
 Expected values come from the reference model, the ring model or the specification, never from the
 design. Each test ends with ``TEST PASSED`` or ``TEST FAILED`` and a reason.
 
+A seed fixes what a test sends. Only the test itself calls ``$urandom``, and the port models take the
+source noise and the random ``tready`` pattern from small generators of their own, seeded from the
+same seed. We keep it that way because Verilator evaluates ``$urandom`` in a conditional expression
+even when the condition is false, and draws made every cycle by the port models made the stimulus
+of every random test depend on the design's timing.
+
 Features and their tests
 ------------------------
 
@@ -275,9 +281,12 @@ the flow set does not fit the express quota. The frames each policer passed are 
 the arrival curve of Policers.
 
 ``cls_random_police`` draws rules as ``cls_random`` does, with the police action on about half of
-them and random (sigma, rho, C) on most of their policers. It sends one frame at a time, and holds a
-frame back in steps of 100 cycles until the model can call its policer check for every cycle in which
-its byte 23 can arrive. Every frame's outputs and every rule counter are then compared with the model.
+them and random (sigma, rho, C) on most of their policers. The first policed rule of each round keeps
+an empty policer, matches one field and sends to every output, so that every seed meets policer
+drops. The test sends one frame at a time, and holds a frame back in steps of 100 cycles until the
+model can call its policer check for every cycle in which its byte 23 can arrive. Every frame's
+outputs and every rule counter are then compared with the model. The run fails when fewer than 10
+frames passed a policer or fewer than 10 were dropped by one.
 
 ``express_priority`` loads the host output three times over with normal frames from A, B and the
 interlink and puts express frames in between. Each express frame counts as queued 48 cycles after
