@@ -3,6 +3,8 @@
 
 module crs_counters_tb;
 
+  import crs_rng_pkg::*;
+
   localparam int EV_N = `CRS_EV_N;
   localparam int RULES = `CRS_RULES;
   localparam int WORDS = 256;
@@ -14,7 +16,7 @@ module crs_counters_tb;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // DUT SIGNALS
-  logic                        clk;
+  logic                        clk = 1'b0;  // set here, so that no falling edge comes at time zero
   logic                        rst_n;
   logic [`CRS_AXIL_ADDR_W-1:0] axil_awaddr;
   logic [                 2:0] axil_awprot;
@@ -159,6 +161,9 @@ module crs_counters_tb;
   int     seed;
   bit     failed;
 
+  // Event lines draw every cycle, so they keep a stream apart from the test's
+  crs_rng event_rng = seeded_stream(0);
+
   initial begin
     clk = 1'b0;
     while (running) #5 clk = ~clk;
@@ -231,24 +236,22 @@ module crs_counters_tb;
 
   function automatic logic [`CRS_RULE_W-1:0] pick_rule();
     if (rule_focus >= 0) return `CRS_RULE_W'(rule_focus);
-    return `CRS_RULE_W'($urandom_range(RULES - 1));
+    return `CRS_RULE_W'(event_rng.range(0, RULES - 1));
   endfunction
 
   always @(negedge clk) begin
     for (int n = 0; n < EV_N; n++) begin
       if (line_percent[n] <= 0) ev[n] <= 1'b0;
       else if (line_percent[n] >= 100) ev[n] <= 1'b1;
-      else ev[n] <= $urandom_range(99) < line_percent[n];
+      else ev[n] <= event_rng.range(0, 99) < line_percent[n];
     end
-    rule_hit_valid <= (cycle % 2 == 0) && ($urandom_range(99) < hit_percent);
+    rule_hit_valid <= (cycle % 2 == 0) && (event_rng.range(0, 99) < hit_percent);
     rule_hit_index <= pick_rule();
-    rule_hit_policed <= $urandom_range(99) < policed_percent;
+    rule_hit_policed <= event_rng.range(0, 99) < policed_percent;
     rule_bytes_valid <= ((cycle + longint'(bytes_parity)) % 2 == 0) && !rule_bytes_valid &&
-        ($urandom_range(
-        99
-    ) < bytes_percent);
+        (event_rng.range(0, 99) < bytes_percent);
     rule_bytes_index <= pick_rule();
-    rule_bytes_len <= max_length ? `CRS_LEN_W'(MAX_LEN) : `CRS_LEN_W'($urandom_range(MAX_LEN));
+    rule_bytes_len <= max_length ? `CRS_LEN_W'(MAX_LEN) : `CRS_LEN_W'(event_rng.range(0, MAX_LEN));
   end
 
   // EVENT MODEL

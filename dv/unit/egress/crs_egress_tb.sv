@@ -3,6 +3,8 @@
 
 module crs_egress_tb;
 
+  import crs_rng_pkg::*;
+
   // The driver updates its own state with blocking assignments on purpose.
   /* verilator lint_off BLKSEQ */
 
@@ -10,6 +12,11 @@ module crs_egress_tb;
   localparam int SOURCES = 3;
   localparam int MAX_FRAME = 1536;
   localparam int WATCHDOG_CYCLES = 4000000;
+
+  // The sources wait on the queue's backlog and the sink draws every cycle, so both keep
+  // streams of their own apart from the test's.
+  crs_rng source_rng = seeded_stream(0);
+  crs_rng sink_rng = seeded_stream(1);
   localparam int BACKLOG_BYTES = 1600;  // keeps every admission within the quotas
   localparam int MAC_GAP_CYCLES = 64;  // preamble, FCS and gap after a frame at line rate
 
@@ -183,7 +190,7 @@ module crs_egress_tb;
             backlog -= frames[index].data.size();
           end
           current[source] = -1;
-          idle_until[source] = cycle + longint'($urandom_range(frames[index].fast ? 8 : 80));
+          idle_until[source] = cycle + longint'(source_rng.range(0, frames[index].fast ? 8 : 80));
         end
       end
     end
@@ -227,8 +234,8 @@ module crs_egress_tb;
     end else begin
       case (mode)
         READY_ALWAYS: m_tready <= 1'b1;
-        READY_LINE:   m_tready <= ($urandom_range(7) < 3);
-        default:      m_tready <= ($urandom_range(1) == 0);
+        READY_LINE:   m_tready <= (sink_rng.range(0, 7) < 3);
+        default:      m_tready <= (sink_rng.range(0, 1) == 0);
       endcase
     end
   end

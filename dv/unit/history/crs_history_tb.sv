@@ -3,6 +3,8 @@
 
 module crs_history_tb;
 
+  import crs_rng_pkg::*;
+
   // The driver and the model update state with blocking assignments on purpose.
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -475,6 +477,7 @@ module crs_history_tb;
   // Relocation slots and refusal noise draw from their own generator, so a test with them
   // sees the same ops at the same cycles as the test without.
   int unsigned private_state;
+  crs_rng noise_rng = seeded_stream(0);  // idle request fields, drawn every cycle
   int reloc_rate;  // percent of free slots that carry a NONE request
   bit reloc_flood;  // NONE requests go on while the op queue is empty
   bit refuse_noise;  // drive random refused sets on CLEAR
@@ -782,7 +785,7 @@ module crs_history_tb;
         req_dirs = dirs_at[cycle];
         dirs_at.delete(cycle);
       end else begin
-        req_dirs = 3'($urandom);
+        req_dirs = 3'(noise_rng.next());
       end
 
       // next op, or noise on the idle request fields
@@ -793,10 +796,10 @@ module crs_history_tb;
         issue(op_queue.pop_front());
       end else begin
         req_valid = 1'b0;
-        req_kind  = 2'($urandom);
-        req_port  = 2'($urandom);
-        req_mac   = 48'({$urandom, $urandom});
-        req_seq   = 16'($urandom);
+        req_kind  = 2'(noise_rng.next());
+        req_port  = 2'(noise_rng.next());
+        req_mac   = 48'({noise_rng.next(), noise_rng.next()});
+        req_seq   = 16'(noise_rng.next());
         if (reloc_slot_free()) begin
           req_valid = 1'b1;
           req_kind = `CRS_HOPK_NONE;

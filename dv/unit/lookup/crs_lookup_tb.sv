@@ -3,6 +3,8 @@
 
 module crs_lookup_tb;
 
+  import crs_rng_pkg::*;
+
   // The driver updates its own state with blocking assignments on purpose.
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,6 +120,7 @@ module crs_lookup_tb;
   // CLOCK AND BOOKKEEPING
   string test_name;
   int seed;
+  crs_rng receiver_rng = seeded_stream(0);  // walk receiver, which runs as long as the walk does
   bit failed;
   longint cycle;
   int sup_rx_count;
@@ -487,7 +490,7 @@ module crs_lookup_tb;
         sup_walk_start = 1'b0;
         handed = 0;
         while (walk_done_count == 0) begin
-          sup_proxy_ready = ($urandom_range(0, 3) == 0);
+          sup_proxy_ready = (receiver_rng.range(0, 3) == 0);
           #1;
           if (sup_proxy_valid && sup_proxy_ready) begin
             seen[sup_proxy_mac]++;
@@ -578,7 +581,7 @@ module crs_lookup_tb;
     repeat (20) @(negedge clk);
 
     while (walk_done_count == 0) begin
-      sup_proxy_ready = 1'($urandom_range(0, 1));
+      sup_proxy_ready = 1'(receiver_rng.next());
       #1;
       if (sup_proxy_valid && sup_proxy_ready) seen[sup_proxy_mac]++;
       @(negedge clk);
@@ -607,7 +610,7 @@ module crs_lookup_tb;
   task automatic finish_walk(int done_before, ref int seen[logic [47:0]]);
     longint start = cycle;
     while (walk_done_count == done_before) begin
-      sup_proxy_ready = 1'($urandom_range(0, 1));
+      sup_proxy_ready = 1'(receiver_rng.next());
       #1;
       if (sup_proxy_valid && sup_proxy_ready) seen[sup_proxy_mac]++;
       @(negedge clk);
@@ -945,7 +948,7 @@ module crs_lookup_tb;
     sup_walk_start = 1'b0;
     handed = 0;
     while (walk_done_count == 0) begin
-      sup_proxy_ready = 1'($urandom_range(0, 1));
+      sup_proxy_ready = 1'(receiver_rng.next());
       #1;
       if (sup_proxy_valid && sup_proxy_ready) begin
         seen[sup_proxy_mac]++;
@@ -1027,7 +1030,7 @@ module crs_lookup_tb;
     sup_walk_start = 1'b0;
     handed = 0;
     while (walk_done_count == 0) begin
-      sup_proxy_ready = 1'($urandom_range(0, 1));
+      sup_proxy_ready = 1'(receiver_rng.next());
       #1;
       if (sup_proxy_valid && sup_proxy_ready) begin
         seen[sup_proxy_mac]++;

@@ -3,6 +3,8 @@
 
 module crs_sup_tb;
 
+  import crs_rng_pkg::*;
+
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -164,6 +166,14 @@ module crs_sup_tb;
   // RESULT
   string test_name;
   int    seed;
+
+  // STIMULUS STREAMS
+  // The host source, the ingress tready, the op receiver and the walk responder act at cycles
+  // the design picks, so each draws from a stream of its own.
+  crs_rng host_rng = seeded_stream(0);
+  crs_rng ready_rng = seeded_stream(1);
+  crs_rng op_rng = seeded_stream(2);
+  crs_rng walk_rng = seeded_stream(3);
   bit    failed;
   int    checks;
 
@@ -246,15 +256,16 @@ module crs_sup_tb;
       host_taken  = 0;
       do @(negedge clk); while (!host_taken);
       host_tvalid = 1'b0;
-      if (i != data.size() - 1 && $urandom_range(7) == 0) repeat ($urandom_range(4)) @(negedge clk);
+      if (i != data.size() - 1 && host_rng.range(0, 7) == 0)
+        repeat (host_rng.range(0, 4)) @(negedge clk);
     end
   endtask
 
   function automatic bytes_t host_frame();
     bytes_t data;
-    int length = $urandom_range(1, host_length_max);
+    int length = host_rng.range(1, host_length_max);
     data.push_back(8'h02);
-    for (int i = 1; i < length; i++) data.push_back(8'($urandom));
+    for (int i = 1; i < length; i++) data.push_back(8'(host_rng.next()));
     return data;
   endfunction
 
@@ -273,7 +284,7 @@ module crs_sup_tb;
         else host_sent.push_back(data);
         host_send(data);
       end
-      if (host_gap_max > 0) repeat ($urandom_range(host_gap_max)) @(posedge clk);
+      if (host_gap_max > 0) repeat (host_rng.range(0, host_gap_max)) @(posedge clk);
     end
   endtask
 
@@ -286,7 +297,7 @@ module crs_sup_tb;
   int     host_checked;
 
   always @(posedge clk) begin
-    in_tready <= rst_n && ($urandom_range(99) < ready_percent);
+    in_tready <= rst_n && (ready_rng.range(0, 99) < ready_percent);
   end
 
   always @(posedge clk) begin
@@ -348,15 +359,15 @@ module crs_sup_tb;
       @(posedge clk);
       if (!(rst_n && sup_walk_start)) continue;
       walks++;
-      repeat ($urandom_range(3)) @(posedge clk);
-      for (int k = $urandom_range(walk_max); k > 0; k--) begin
+      repeat (walk_rng.range(0, 3)) @(posedge clk);
+      for (int k = walk_rng.range(0, walk_max); k > 0; k--) begin
         @(negedge clk);
         sup_proxy_valid = 1'b1;
-        sup_proxy_mac   = {8'h0C, 32'($urandom), 8'(k)};
+        sup_proxy_mac   = {8'h0C, 32'(walk_rng.next()), 8'(k)};
         proxy_taken     = 0;
         do @(negedge clk); while (!proxy_taken);
         sup_proxy_valid = 1'b0;
-        repeat ($urandom_range(2)) @(negedge clk);
+        repeat (walk_rng.range(0, 2)) @(negedge clk);
       end
       @(negedge clk);
       sup_walk_done = 1'b1;
@@ -534,7 +545,7 @@ module crs_sup_tb;
   int  ops_wanted;
 
   always @(posedge clk) begin
-    op_ready <= 1'($urandom_range(1));
+    op_ready <= 1'(op_rng.next());
   end
 
   always @(posedge clk) begin
