@@ -1,5 +1,6 @@
 +incdir+rtl
 +incdir+dv/tb
+dv/bfm/crs_rng_pkg.sv
 dv/bfm/crs_pcap.sv
 dv/bfm/crs_axis_source.sv
 dv/bfm/crs_axis_sink.sv

@@ -1,5 +1,7 @@
 // AXI4-Stream byte sink that collects frames from one output port.
-module crs_axis_sink #(
+module crs_axis_sink
+  import crs_rng_pkg::*;
+#(
     parameter int STREAM = 0
 ) (
     input  logic         clk,
@@ -42,7 +44,7 @@ module crs_axis_sink #(
 
   int mode;
   int random_percent;
-  int unsigned ready_state;  // own generator, so that tready draws leave $urandom alone
+  crs_rng ready_rng;  // random tready draws every cycle, so it keeps apart from $urandom
   int credit;
   bit in_frame;
   bit presented;
@@ -56,8 +58,7 @@ module crs_axis_sink #(
   initial begin : g_setup
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    ready_state = 32'(seed) * 32'hC2B2_AE35 + 32'(STREAM) * 32'h27D4_EB2F + 32'h1656_67B1;
-    if (ready_state == 0) ready_state = 1;
+    ready_rng = new(32'(seed) * 32'hC2B2_AE35 + 32'(STREAM) * 32'h27D4_EB2F + 32'h1656_67B1);
     mode = READY_LINE;
     random_percent = 50;
     credit = CREDIT_BYTE;
@@ -74,13 +75,6 @@ module crs_axis_sink #(
     hold_valid = 0;
     s_tready = 1'b0;
   end
-
-  function automatic int unsigned ready_next();
-    ready_state = ready_state ^ (ready_state << 13);
-    ready_state = ready_state ^ (ready_state >> 17);
-    ready_state = ready_state ^ (ready_state << 5);
-    return ready_state;
-  endfunction
 
   function automatic void set_mode(int value, int percent = 50);
     mode = value;
@@ -170,7 +164,7 @@ module crs_axis_sink #(
     case (mode)
       READY_LINE:   s_tready <= credit >= CREDIT_BYTE || want_marker;
       READY_ALWAYS: s_tready <= 1'b1;
-      READY_RANDOM: s_tready <= ready_next() % 100 < random_percent || want_marker;
+      READY_RANDOM: s_tready <= ready_rng.next() % 100 < random_percent || want_marker;
       default:      s_tready <= want_marker;
     endcase
   end

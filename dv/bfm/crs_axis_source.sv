@@ -1,5 +1,7 @@
 // AXI4-Stream byte source for one frame port.
-module crs_axis_source #(
+module crs_axis_source
+  import crs_rng_pkg::*;
+#(
     parameter int STREAM = 0
 ) (
     input  logic         clk,
@@ -36,7 +38,6 @@ module crs_axis_source #(
   int           pace;
   int           full_gap_cycles;
   bit           noise;  // random tdata, tlast and tuser where they carry no meaning
-  int unsigned  noise_state;
   int unsigned  noise_bits;
   int           credit;
   int           byte_index;
@@ -46,26 +47,17 @@ module crs_axis_source #(
   bit           stall_done;
 
   // NOISE
-  // Noise comes from a generator of its own and never from $urandom. Verilator evaluates
-  // $urandom in "noise ? $urandom : 0" even with noise clear, so every idle cycle took numbers
-  // from the test's stream and the design's timing changed what a seed draws.
-  initial begin : g_setup
-    int seed;
+  // Noise comes from a stream of its own and never from $urandom. Verilator evaluates
+  // $urandom in "noise ? $urandom : 0" even with noise clear, so every idle cycle would take
+  // numbers from the test's stream, and the design's timing would change what a seed draws.
+  crs_rng       noise_rng = seeded_stream(STREAM);
+
+  initial begin
     pace = PACE_LINE;
     full_gap_cycles = 0;
     noise = 0;
     frames_sent = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    noise_state = 32'(seed) * 32'h9E37_79B9 + 32'(STREAM) * 32'h85EB_CA6B + 32'h2545_F491;
-    if (noise_state == 0) noise_state = 1;
   end
-
-  function automatic int unsigned noise_next();
-    noise_state = noise_state ^ (noise_state << 13);
-    noise_state = noise_state ^ (noise_state >> 17);
-    noise_state = noise_state ^ (noise_state << 5);
-    return noise_state;
-  endfunction
 
   function automatic void set_pace(int value, int gap_cycles = 0);
     pace = value;
@@ -163,10 +155,10 @@ module crs_axis_source #(
         m_tdata  <= pending_bytes[0];
         m_tlast  <= byte_index == pending_length[0] - 1;
         if (byte_index == pending_length[0] - 1) m_tuser <= pending_bad_fcs[0];
-        else if (noise) m_tuser <= 1'(noise_next());
+        else if (noise) m_tuser <= 1'(noise_rng.next());
         else m_tuser <= 1'b0;
       end else if (noise) begin
-        noise_bits = noise_next();
+        noise_bits = noise_rng.next();
         m_tvalid <= 1'b0;
         m_tdata  <= noise_bits[7:0];
         m_tlast  <= noise_bits[8];

@@ -33,9 +33,10 @@
 //   - the block sends a ring node's frame at most once over A and B together, and a frame of its
 //     own at most once per port, with a valid tag, LanId of the port and NetId of set_net_id
 //   - the block forwards no frame that no node sent, and the first beat after reset is the marker
-module crs_hsr_ring #(
-    parameter int NODES = 8,
-    parameter int SEED  = 1
+module crs_hsr_ring
+  import crs_rng_pkg::*;
+#(
+    parameter int NODES = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -135,16 +136,11 @@ module crs_hsr_ring #(
   longint forget_cycles;
 
   // RANDOM STREAMS
-  int unsigned rng_state[STREAMS];
+  // One per link direction and one for traffic, all under the test's seed
+  crs_rng rng[STREAMS];
 
   function automatic int unsigned next_random(int stream);
-    int unsigned x;
-    x = rng_state[stream];
-    x = x ^ (x << 13);
-    x = x ^ (x >> 17);
-    x = x ^ (x << 5);
-    rng_state[stream] = x;
-    return x;
+    return rng[stream].next();
   endfunction
 
   function automatic bit chance(int stream, int ppm);
@@ -162,6 +158,7 @@ module crs_hsr_ring #(
   endfunction
 
   initial begin
+    int seed;
     for (int n = 0; n < NODES; n++) begin
       node_mac[n] = NODE_MAC_BASE + 48'(n + 1);
       node_seq[n] = 16'(n * 1000);
@@ -175,9 +172,11 @@ module crs_hsr_ring #(
         link_free[l][d] = 0;
       end
     end
-    for (int s = 0; s < STREAMS; s++)
-    rng_state[s] = 32'h9E3779B9 ^ (SEED * 32'h85EBCA6B) ^ (s * 32'hC2B2AE35) | 32'h1;
-    for (int s = 0; s < STREAMS; s++) void'(next_random(s));
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    for (int s = 0; s < STREAMS; s++) begin
+      rng[s] = new(32'h9E37_79B9 ^ (32'(seed) * 32'h85EB_CA6B) ^ (32'(s) * 32'hC2B2_AE35) | 32'h1);
+      void'(rng[s].next());
+    end
     net_id = 3'd0;
     sup_da = 8'h00;
     forget_cycles = 64'd133000000;  // 400 ms

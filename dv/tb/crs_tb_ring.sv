@@ -233,8 +233,7 @@ module crs_tb_ring;
   endgenerate
 
   crs_hsr_ring #(
-      .NODES(NODES),
-      .SEED (1)
+      .NODES(NODES)
   ) u_ring (
       .clk            (clk),
       .rst_n          (rst_n),

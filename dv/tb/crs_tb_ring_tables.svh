@@ -29,7 +29,6 @@ task automatic test_history_crowd();
   int newcomer;
 
   bring_up(1);
-  reseed_ring();
   crs_table_hash_pkg::colliding_macs(CROWD_SOURCE_BASE, `CRS_HIST_ROW_W, CROWD_SOURCES, macs);
   foreach (crowd_node[s]) u_ring.set_node_mac(crowd_node[s], macs[s]);
   u_ring.set_all_links(20, 0, 0);

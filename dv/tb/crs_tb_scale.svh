@@ -20,12 +20,6 @@ function automatic int wire_cycles(int length);
   return ((length + 24) * 8 + 2) / 3;
 endfunction
 
-// The ring's loss and corruption draws follow the test seed
-function automatic void reseed_ring();
-  for (int s = 0; s < 2 * (NODES + 1) + 1; s++)
-  u_ring.rng_state[s] = 32'h2545F491 ^ (seed * 32'h9E3779B9) ^ (s * 32'h85EBCA6B) | 32'h1;
-endfunction
-
 // OUTPUT TALLY BY FRAME IDENTITY
 function automatic void tally_outputs();
   int id;
@@ -117,7 +111,6 @@ task automatic test_ring_768();
   int node;
   if (!$value$plusargs("frames=%d", frames)) frames = 400;
   bring_up(1);
-  reseed_ring();
   for (int n = 0; n < NODES; n++)
     for (int i = 0; i < PROXIES_PER_NODE; i++) u_ring.add_proxy(n, ring_proxy_mac(n, i));
 
