@@ -567,6 +567,9 @@ function automatic void sup_check();
   int dropped;
   int dropped_in[$];  // frames dropped just before each frame on A
   int lost;
+  int own_lost;
+  int tail_lost;
+  int carried;  // drops before this round's first frame that the previous round left
   longint latest;
   bit [47:0] macs[$];
   bit [47:0] wanted[$];
@@ -640,6 +643,7 @@ function automatic void sup_check();
     fail($sformatf("%0d supervision rounds sent, %0d to %0d expected", starts.size(),
                    rounds_required, u_model.rounds.size()));
 
+  carried = 0;
   foreach (starts[r]) begin
     int last;
     if (r >= u_model.rounds.size()) break;
@@ -672,8 +676,18 @@ function automatic void sup_check();
     wanted.delete();
     for (int m = 1; m < u_model.rounds[r].macs.size(); m++) wanted.push_back(u_model.rounds[r].macs[m]);
     ambiguous = 0;
-    lost = 0;
-    for (int f = starts[r]; f < last; f++) lost += dropped_in[f];
+
+    // Proxy frames dropped for their SA. Drops between two frames of a round are its own. Drops
+    // just before a round's first frame belong to the round before when that frame is the node
+    // frame. Otherwise one of them is the node frame, and the others may be either round's, so
+    // they are shared and each is taken once, by this round first.
+    own_lost = 0;
+    for (int f = starts[r] + 1; f < last; f++) own_lost += dropped_in[f];
+    tail_lost = 0;
+    if (last < current[0].size())
+      tail_lost = is_node_frame(current[0][last].data) ? dropped_in[last] :
+          (dropped_in[last] > 0 ? dropped_in[last] - 1 : 0);
+    lost = carried + own_lost + tail_lost;
     foreach (macs[i]) begin
       for (int j = 0; j < i; j++)
       if (macs[j] == macs[i]) fail($sformatf("proxy %012h twice in round %0d", macs[i], r));
@@ -692,6 +706,10 @@ function automatic void sup_check();
         fail($sformatf("proxy %012h missing from supervision round %0d", wanted[j], r));
       if (!in_list) ambiguous++;
     end
+    // The round spends its own drops first, so what it leaves comes from the shared ones
+    carried = 0;
+    if (last < current[0].size() && !is_node_frame(current[0][last].data))
+      carried = lost < tail_lost ? lost : tail_lost;
 
     // This node's sequence numbers, with host frames decided meanwhile in either order
     tolerance = (u_model.rounds[r].settled ? u_model.rounds[r].host_after :
