@@ -18,11 +18,21 @@ initial state with all bound checkers on, and tshark checks every output pcap.
 Expected values come from the reference model, the ring model or the specification, never from the
 design. Each test ends with ``TEST PASSED`` or ``TEST FAILED`` and a reason.
 
-A seed fixes what a test sends. Only the test itself calls ``$urandom``, and the port models take the
-source noise and the random ``tready`` pattern from small generators of their own, seeded from the
-same seed. We keep it that way because Verilator evaluates ``$urandom`` in a conditional expression
-even when the condition is false, and draws made every cycle by the port models made the stimulus
-of every random test depend on the design's timing.
+A seed fixes what a test sends. The test's own thread is the only caller of ``$urandom`` and draws in
+program order. Every model that draws on every cycle, or at cycles that the design picks, takes its
+numbers from a stream of its own (``crs_rng`` in ``dv/bfm/crs_rng_pkg.sv``), started from the same
+seed and the model's stream number. These models are:
+
+- the source noise and the random ``tready`` of the port models,
+- the links and the traffic of the ring model,
+- in the unit benches, the event lines, the idle request fields, the output sinks, the sources that
+  wait on a queue's backlog, and the receivers of the proxy walk and of the ops.
+
+We keep it that way because Verilator evaluates ``$urandom`` in a conditional expression even when
+the condition is false, and draws made every cycle by the port models made the stimulus of every
+random test depend on the design's timing. Note that a test which waits for the design still goes
+on at a cycle the design sets, so a result that depends on time, such as a policer's refill, can
+still change when the design's latency does.
 
 Features and their tests
 ------------------------
