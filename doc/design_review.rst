@@ -46,7 +46,7 @@ A status of "open" means the covering test does not pass yet, and the README and
        windows let late twins through.
      - data corruption
      - Skewed ways, an 8-entry stash and one-step relocation.
-     - ``ring ring_768`` (stash high-water 7 of 8, no overwrite)
+     - ``ring ring_768`` (stash high-water 8 of 8, no overwrite)
      - closed
    * - 5
      - 512 proxies in 128 sets. Live proxies were evicted, so their own frames came back unrecognized
