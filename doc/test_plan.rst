@@ -296,7 +296,8 @@ the arrival curve of Policers.
 ``cls_random_police`` draws rules as ``cls_random`` does, with the police action on about half of
 them and random (sigma, rho, C) on most of their policers. The first policed rule of each round keeps
 an empty policer, matches one field and sends to every output, so that every seed meets policer
-drops. The test sends one frame at a time, and holds a frame back in steps of 100 cycles until the
+drops. Nothing ensures that a policer passes frames, and seed 3 draws rules under which none does,
+so it stands as a known issue. The test sends one frame at a time, and holds a frame back in steps of 100 cycles until the
 model can call its policer check for every cycle in which its byte 23 can arrive. Every frame's
 outputs and every rule counter are then compared with the model. The run fails when fewer than 10
 frames passed a policer or fewer than 10 were dropped by one.
