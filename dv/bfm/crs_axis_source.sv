@@ -1,5 +1,9 @@
 // AXI4-Stream byte source for one frame port.
-module crs_axis_source (
+module crs_axis_source
+  import crs_rng_pkg::*;
+#(
+    parameter int STREAM = 0
+) (
     input  logic         clk,
     input  logic         rst_n,
     input  longint       cycle,
@@ -34,12 +38,19 @@ module crs_axis_source (
   int           pace;
   int           full_gap_cycles;
   bit           noise;  // random tdata, tlast and tuser where they carry no meaning
+  int unsigned  noise_bits;
   int           credit;
   int           byte_index;
   int           stall_left;
   int           gap_left;
   bit           in_frame;
   bit           stall_done;
+
+  // NOISE
+  // Noise comes from a stream of its own and never from $urandom. Verilator evaluates
+  // $urandom in "noise ? $urandom : 0" even with noise clear, so every idle cycle would take
+  // numbers from the test's stream, and the design's timing would change what a seed draws.
+  crs_rng       noise_rng = seeded_stream(STREAM);
 
   initial begin
     pace = PACE_LINE;
@@ -144,12 +155,19 @@ module crs_axis_source (
         m_tdata  <= pending_bytes[0];
         m_tlast  <= byte_index == pending_length[0] - 1;
         if (byte_index == pending_length[0] - 1) m_tuser <= pending_bad_fcs[0];
-        else m_tuser <= noise ? 1'($urandom) : 1'b0;
+        else if (noise) m_tuser <= 1'(noise_rng.next());
+        else m_tuser <= 1'b0;
+      end else if (noise) begin
+        noise_bits = noise_rng.next();
+        m_tvalid <= 1'b0;
+        m_tdata  <= noise_bits[7:0];
+        m_tlast  <= noise_bits[8];
+        m_tuser  <= noise_bits[9];
       end else begin
         m_tvalid <= 1'b0;
-        m_tdata  <= noise ? 8'($urandom) : 8'h00;
-        m_tlast  <= noise ? 1'($urandom) : 1'b0;
-        m_tuser  <= noise ? 1'($urandom) : 1'b0;
+        m_tdata  <= 8'h00;
+        m_tlast  <= 1'b0;
+        m_tuser  <= 1'b0;
       end
     end
   end
