@@ -342,3 +342,128 @@ is contradicted by a measured case. No fault of the RTL could be shown.
      - none
      - None needed.
      - every lookup and top test, ``dv/mutants/equivalent.sh m22``
+
+Review of the classifier and policer clock gates and the port constraints
+-------------------------------------------------------------------------
+
+The clock gates of the classifier rule banks and the policer banks, the gated banks of the hashed
+tables and the lookup tables, and the port constraints were reviewed by a designer who had written
+none of them. We worked every gate enable through the RTL cycle by cycle against the loads its bank
+must take, and recomputed the port budgets of ``syn/constraints.sdc``. No fault of the gated RTL
+could be shown. The port budgets do not add up across a unit boundary, which matters because
+``make pnr`` lays the design out one unit at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 34 20
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - Policer banks (``crs_policer.v`` 192 to 234), no fault found. The level gate opens on
+       exactly the three selects of the bank's AND-OR data (write, refill, debit), which exclude
+       each other, and on reset, where all three are low and the bank clears. Worked: a debit in
+       the refill read cycle (held off by ``debit_turn`` and carried), a debit in the refill write
+       cycle (folded into ``fill_take``), a write in either cycle (refill cancelled, the write less
+       a debit of the same cycle), a debit of another policer beside a refill, and reset with a
+       refill in flight. The configuration gate opens on a write and on reset only. Reset leaves
+       ``sigma``, ``rho``, ``C`` and both levels at 0, as a load of an unwritten policer must
+       return. Every enable comes from rising-edge flops through decoders, and none depends on a
+       level.
+     - none
+     - None needed.
+     - ``classifier policer_merge``, ``classifier policer_random`` (every level against a
+       cycle-level model in every cycle), the policer checker
+   * - Classifier rule banks (``crs_classifier.v`` 67 to 103), no fault found. The value bank
+       opens on the commit and the action bank one cycle later, both also in reset, where they
+       clear to 0 as a load of an uncommitted rule must return. A lookup that matches in the
+       commit's cycle reads the old value and then the old action. One that matches a cycle later
+       reads both new, and back-to-back commits to one index stay paired. The readback select
+       decodes a 5-bit index over 32 rows, so it is one-hot, as are the policers' turn, debit and
+       readback selects. The priority pick is one-hot or zero, and zero takes the default action.
+     - none
+     - None needed.
+     - ``classifier rules``, ``top cls_commit_traffic``, ``top cls_registers``, the rule row checker
+   * - Hashed and lookup table banks, no fault found. A stash row (``crs_hash_table.v`` 657 to
+       678) opens on an op write or a swap, which ``a_one_stash_write`` keeps apart. The swap
+       enable depends on the stash rows' own data through ``stash_fresh`` and ``stash_age``, which
+       is a path from a flop to a gate enable and not a loop. The walk hold (600 to 637) loads only
+       while it is empty, so a MAC on offer never changes. The supervision stages, provisional
+       record, table read stage and window (``crs_lookup_tables.v`` 142 to 170, 621 to 636 and
+       684 to 766) each load on their own valid, and every use is qualified by a reset flop. The
+       stash rows have no reset, and an unwritten stash slot still reads 0 in a table window
+       because the window tests the live bit.
+     - none
+     - None needed.
+     - ``lookup stash_full``, ``lookup walk_marks``, ``top table_windows``, ``top sup_rx``
+   * - The hold checks of the gated banks sample on the falling edge (``crs_classifier_checker.sv``
+       165 to 175 and 220 to 245). They are aligned: ``written_q`` is the enable of the last rising
+       edge and the saved copy is one cycle older, so a bank that changes without its write fails,
+       and the falling edge cannot hide such a change. They do not check the value written, which
+       is left to the readback tests, and the policer level bank has no hold check at the top
+       level. The stated cause is not confirmed. In a small Verilator 5.052 case, a rising-edge
+       hold check with an explicit rising-edge copy passed on a gated bank, and the same check
+       written with ``$past`` of a net taken from an unpacked-array port failed in every cycle
+       after the first write, with or without the gate.
+     - documentation
+     - Open. The checker comments and the README's known issue should give the ``$past`` cause, or
+       no cause. A level bank hold check (levels and pass flag unchanged while no select is high)
+       would cover top-level runs.
+     - the classifier unit bench compares every level in every cycle
+   * - The port budgets overlap (``constraints.sdc`` 19 to 22). Maximum input and output delays add
+       up to 1,800 ps against the 2,950 ps of a cycle less uncertainty. On a path that crosses a
+       unit boundary with logic on both sides, the sending unit may use 2,100 ps less its clock
+       insertion and the receiving unit 2,000 ps plus its own, so both layouts pass with the path
+       up to 1,150 ps over the cycle. Examples: ingress op queue to ``op_valid``, the lookup
+       arbiter, ``op_ready`` and back into the queue pointers, and ``rule_cmd_index_reg`` through
+       the rule readback into the staging registers.
+     - risk
+     - Open. The input and output maxima must add up to at least 2,950 ps (for example 1,500 ps
+       each), or the 900 ps budgets are kept only for ports that a flop drives or takes directly.
+     - ``make synth`` of the full design times these paths whole, with ideal clocks and no wires.
+       No routed run does.
+   * - ``io_clk`` models every neighbour with one 50 ps source latency (``constraints.sdc`` 6 to
+       11), while the routed trees are 57 ps deep in the editor and 290 to 440 ps in the egress
+       queue. Against a neighbour on the same balanced tree, this makes input hold pessimistic by
+       the unit's own insertion less 50 ps (the queue's 1,600 hold buffers), input setup
+       optimistic by the same amount (up to 390 ps in the queue), and the output hold check empty
+       once the unit's own insertion passes 100 ps. The comment names only the first effect.
+     - risk
+     - Open. Bracket the neighbours' insertion with ``set_clock_latency -source -early 50 -late``
+       and the deepest tree, so that each check takes its pessimistic side, or set the latency to
+       the unit's own insertion, and give the choice in the layout notes.
+     - none
+   * - The minimum delays do not meet (``constraints.sdc`` 20 and 22). A receiving unit assumes its
+       inputs hold until 150 ps after the edge (latency 50 ps and minimum input delay 100 ps). A
+       sending unit is only checked to hold its outputs until 100 ps (latency 50 ps and
+       uncertainty 50 ps, minimum output delay 0). A sender that just meets its check changes 50
+       ps before its neighbour's check assumed, so the hold uncertainty both sides reserved is
+       gone at every unit boundary.
+     - risk
+     - Open. A minimum output delay of -100 ps, or a minimum input delay of 0.
+     - none
+   * - The false path from ``rst_n`` in ``syn/synth_timing.tcl`` (line 9) also removes the setup
+       and hold checks from ``rst_n`` to the enables of the 151 clock gates, which take
+       ``enable | !rst_n``. Those are clock gating checks against the gate's rising clock, not
+       reset pins, and only a layout times them. No unit with clock gates has been laid out.
+     - risk
+     - Open. The reason should name the gate enables, and the first gated layout must report
+       them.
+     - none
+   * - No gated clock tree has been built. An ICGx1 drives 257 flops per rule value bank, 69 per
+       policer level bank, 60 per policer configuration bank and 164 or 83 per node or proxy stash
+       row. ``make synth`` times the gate enables against an ideal clock, but after clock tree
+       synthesis the gate's clock pin sits above its subtree, so each enable loses that subtree's
+       insertion. The stash swap enable is among the longest (way read data, buffer merge, age
+       compare, move decision).
+     - risk
+     - Open. Lay out ``crs_policer`` and ``crs_classifier`` alone (about 18,000 and 23,000 cells)
+       and check the gated trees, skew and enable slack before the larger units.
+     - none
+   * - The wrapper ties the cell's scan enable low (``crs_clock_gate.v`` 11). If scan is inserted
+       later, no flop behind the 151 gates gets a shift clock.
+     - risk
+     - Open. A test enable input on ``crs_clock_gate`` once a scan plan exists. The requirements
+       ask for none.
+     - none
