@@ -446,8 +446,10 @@ could be shown. The port budgets do not add up across a unit boundary, which mat
    * - The false path from ``rst_n`` in ``syn/synth_timing.tcl`` (line 9) also removes the setup
        and hold checks from ``rst_n`` to the enables of the 151 clock gates, which take
        ``enable | !rst_n``. Those are clock gating checks against the gate's rising clock, not
-       reset pins, and only a layout times them. No unit with clock gates has been laid out.
-     - risk
+       reset pins. Timed without the false path on the netlist of ``make synth TOP=crs_policer``,
+       the worst of them has +1,574.7 ps of setup and +193.4 ps of hold slack, so nothing is
+       hidden today.
+     - documentation
      - Open. The reason should name the gate enables, and the first gated layout must report
        them.
      - none
@@ -455,11 +457,13 @@ could be shown. The port budgets do not add up across a unit boundary, which mat
        policer level bank, 60 per policer configuration bank and 164 or 83 per node or proxy stash
        row. ``make synth`` times the gate enables against an ideal clock, but after clock tree
        synthesis the gate's clock pin sits above its subtree, so each enable loses that subtree's
-       insertion. The stash swap enable is among the longest (way read data, buffer merge, age
-       compare, move decision).
+       insertion. On the netlists of ``make synth``, the worst enable of ``crs_policer`` has
+       +1,496.4 ps of setup slack, but the node stash row enable of ``crs_lookup_tables`` has
+       +377.6 ps (from the ``now`` input through the age compare and the move decision), within
+       3 ps of that unit's worst path.
      - risk
-     - Open. Lay out ``crs_policer`` and ``crs_classifier`` alone (about 18,000 and 23,000 cells)
-       and check the gated trees, skew and enable slack before the larger units.
+     - Open. Lay out ``crs_lookup_tables`` or, smaller, ``crs_policer`` and ``crs_classifier``
+       (about 18,000 and 23,000 cells), and check the gated trees, skew and enable slack.
      - none
    * - The wrapper ties the cell's scan enable low (``crs_clock_gate.v`` 11). If scan is inserted
        later, no flop behind the 151 gates gets a shift clock.
