@@ -460,7 +460,8 @@ could be shown. The port budgets do not add up across a unit boundary, which mat
        insertion. On the netlists of ``make synth``, the worst enable of ``crs_policer`` has
        +1,496.4 ps of setup slack, but the node stash row enable of ``crs_lookup_tables`` has
        +377.6 ps (from the ``now`` input through the age compare and the move decision), within
-       3 ps of that unit's worst path.
+       3 ps of that unit's worst path. The unit run gives ``now`` 900 ps of input delay, while in
+       the block it leaves a flop.
      - risk
      - Open. Lay out ``crs_lookup_tables`` or, smaller, ``crs_policer`` and ``crs_classifier``
        (about 18,000 and 23,000 cells), and check the gated trees, skew and enable slack.
