@@ -351,7 +351,8 @@ tables and the lookup tables, and the port constraints were reviewed by a design
 none of them. We worked every gate enable through the RTL cycle by cycle against the loads its bank
 must take, and recomputed the port budgets of ``syn/constraints.sdc``. No fault of the gated RTL
 could be shown. The port budgets do not add up across a unit boundary, which matters because
-``make pnr`` lays the design out one unit at a time.
+``make pnr`` lays the design out one unit at a time. We then read the later changes to ``rtl/`` and
+checked the newly specified counter, truncation and stash rules against the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -471,4 +472,31 @@ could be shown. The port budgets do not add up across a unit boundary, which mat
      - risk
      - Open. A test enable input on ``crs_clock_gate`` once a scan plan exists. The requirements
        ask for none.
+     - none
+   * - Later RTL changes, no fault found. The only change in ``rtl/`` is the comment on the node and
+       proxy age check (``crs_lookup_tables.v`` 255 to 259). The walk marks, counter timing,
+       truncation and history stash victim changed the specification, tests and checkers only, so
+       we checked the new rules against the unchanged RTL. A truncated frame's end op carries the
+       1,536 bytes kept (``crs_ingress.v`` 329). The stash victim is the oldest of all eight live
+       entries by ticks since their last update, ties to the lower index, after the lowest free or
+       stale slot (``crs_history_stash.v`` 100 to 111). A relocation displaces only the oldest
+       candidate, and only when it is older than the entry it moves (``crs_history.v`` 513 to
+       519). A relocation swap drops the previous walk's mark (``crs_hash_table.v`` 464).
+     - none
+     - None needed. The new comment says the sweep must act before the age "wraps past the forget
+       time". After the wrap the age is below the forget time, so "before its age wraps round,
+       65,536 ticks after its last update" would be exact.
+     - ``lookup walk_swap``, ``top sup_walk_swap``, ``history stash_victim``,
+       ``history stash_victim_reloc``, and the reference model's kept-length charge
+   * - The specification now states that a stale node or proxy entry cannot read as live again with
+       ``TICK`` at 1,024 cycles or more and forget times of 65,528 ticks or less
+       (``interface.rst`` 1032 to 1040). That needs every node and proxy sweep pass to finish
+       within 8 ticks, 8,192 cycles at the smallest ``TICK``. The text rests on a pass of "a few
+       thousand cycles at line-rate load", which no test measures and no proof bounds.
+       ``a_sweep_progress`` checks progress only after 32 cycles without lookups, walks, moves or
+       held ops.
+     - risk
+     - Open. Measure the longest node and proxy sweep pass under line-rate load with supervision
+       rounds and table reads, and report it beside the 8,192-cycle need, or give the condition as
+       a limit of the specification.
      - none
