@@ -477,11 +477,12 @@ checked the newly specified counter, truncation and stash rules against the RTL.
        proxy age check (``crs_lookup_tables.v`` 255 to 259). The walk marks, counter timing,
        truncation and history stash victim changed the specification, tests and checkers only, so
        we checked the new rules against the unchanged RTL. A truncated frame's end op carries the
-       1,536 bytes kept (``crs_ingress.v`` 329). The stash victim is the oldest of all eight live
-       entries by ticks since their last update, ties to the lower index, after the lowest free or
-       stale slot (``crs_history_stash.v`` 100 to 111). A relocation displaces only the oldest
-       candidate, and only when it is older than the entry it moves (``crs_history.v`` 513 to
-       519). A relocation swap drops the previous walk's mark (``crs_hash_table.v`` 464).
+       1,536 bytes kept (``crs_ingress.v`` 329). An evicted entry takes the lowest free or stale
+       stash slot, and with all eight live it overwrites the one with the most ticks since its
+       last update, ties to the lower index (``crs_history_stash.v`` 100 to 111). A relocation
+       displaces only the oldest candidate, and only when it is older than the entry it moves
+       (``crs_history.v`` 513 to 519). A relocation swap drops the previous walk's mark
+       (``crs_hash_table.v`` 464).
      - none
      - None needed. The new comment says the sweep must act before the age "wraps past the forget
        time". After the wrap the age is below the forget time, so "before its age wraps round,
