@@ -482,10 +482,15 @@ checked the newly specified counter, truncation and stash rules against the RTL.
      - Open. A test enable input on ``crs_clock_gate`` once a scan plan exists. The requirements
        ask for none.
      - none
-   * - Later RTL changes, no fault found. The only change in ``rtl/`` is the comment on the node and
-       proxy age check (``crs_lookup_tables.v`` 255 to 259). The walk marks, counter timing,
-       truncation and history stash victim changed the specification, tests and checkers only, so
-       we checked the new rules against the unchanged RTL. A truncated frame's end op carries the
+   * - Later RTL changes, no fault found. Two changes reached ``rtl/``, the comment on the node
+       and proxy age check (``crs_lookup_tables.v`` 255 to 259) and the history stash's relocation
+       offer (``crs_history_stash.v`` 113 to 139). An entry written into a place that was invalid
+       is now offered only from the second cycle after the write, when the registered order ranks
+       it by its own stamp. An entry rewritten while valid (an overwrite or an update in the stash)
+       is still ranked for one cycle by the stamp it replaced, which is a tick count, and the
+       specification leaves the relocation order free. The walk marks, counter timing, truncation
+       and history stash victim changed the specification, tests and checkers only, so we checked
+       the new rules against the RTL. A truncated frame's end op carries the
        1,536 bytes kept (``crs_ingress.v`` 329). An evicted entry takes the lowest free or stale
        stash slot, and with all eight live it overwrites the one with the most ticks since its
        last update, ties to the lower index (``crs_history_stash.v`` 100 to 111). A relocation
@@ -497,7 +502,8 @@ checked the newly specified counter, truncation and stash rules against the RTL.
        time". After the wrap the age is below the forget time, so "before its age wraps round,
        65,536 ticks after its last update" would be exact.
      - ``lookup walk_swap``, ``top sup_walk_swap``, ``history stash_victim``,
-       ``history stash_victim_reloc``, and the reference model's kept-length charge
+       ``history stash_victim_reloc``, the reference model's kept-length charge,
+       ``dv/mutants/equivalent.sh m50``
    * - The specification now states that a stale node or proxy entry cannot read as live again with
        ``TICK`` at 1,024 cycles or more and forget times of 65,528 ticks or less
        (``interface.rst`` 1032 to 1040). That needs every node and proxy sweep pass to finish
