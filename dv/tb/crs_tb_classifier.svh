@@ -1357,8 +1357,10 @@ task automatic test_cls_random_police();
       index = police ? 4 * round + k : 12 + $urandom_range(19);
       install_rule(index, value, mask, action);
 
-      // Most policers get random values, the rest stay empty and drop every frame
-      if (action[`CRS_ACT_POLICE] && k != 0 && $urandom_range(4) != 0) begin
+      // Most policers get random values, the rest stay empty and drop every frame. A policed
+      // rule on no field sees every frame behind the rules above it, so its policer is never
+      // left empty, or no policed frame of the round could pass.
+      if (action[`CRS_ACT_POLICE] && k != 0 && ($urandom_range(4) != 0 || field == 4)) begin
         rho   = 100 + $urandom_range(12000);
         sigma = 60 + $urandom_range(2000);
         peak  = rho + 1 + $urandom_range(2 * LINE_RATE);
