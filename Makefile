@@ -16,7 +16,7 @@ export BUILD_JOBS TEST_JOBS TEST_TIMEOUT MUTANT_JOBS PYTHON
 RTL_LIST ?= rtl/$(TOP).f
 RTL_FLAGS := -Irtl -f $(RTL_LIST)
 
-.PHONY: all lint elab test coverage mutants mutants-draw formal model syn-copy synth pnr gates clean
+.PHONY: all lint elab test coverage mutants mutants-draw formal model syn-copy synth pnr gates gates-top clean
 
 all: lint elab test
 
@@ -157,5 +157,51 @@ gates:
 	done; \
 	exit $$failed
 
+# GATE-LEVEL TOP
+# The synthesized netlist of the whole design from `make synth` replaces the RTL. Icarus takes it
+# from X through two resets, and Verilator runs top-bench tests on it without the bound checkers,
+# which name RTL signals. Verilator has no X, so its runs start from random flop values instead.
+TOP_NETLIST ?= $(SYN_DIR)/results/asap7/crs_redbox/base/1_2_yosys.v
+GATE_TOP_TESTS ?= reset_marker line_rate_all
+GATE_TOP_SEED ?= 1
+GATE_TOP_TIMEOUT ?= 14400
+GATE_TOP_DIR ?= build/gates_top
+GATE_TOP_VERILATOR := verilator --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
+	--timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
+
+gates-top:
+	@if [ ! -f $(TOP_NETLIST) ]; then echo "FAIL $(TOP_NETLIST) is missing, run make synth"; exit 1; fi
+	@rm -rf $(GATE_TOP_DIR)
+	@mkdir -p $(GATE_TOP_DIR)/reset $(GATE_TOP_DIR)/sim/top
+	@failed=0; \
+	log=$(GATE_TOP_DIR)/reset/sim.log; \
+	start=$$SECONDS; \
+	sed 's/^module crs_redbox\b/module crs_redbox_gates/' $(TOP_NETLIST) >$(GATE_TOP_DIR)/reset/crs_redbox_gates.v; \
+	if iverilog -g2012 -Irtl -y rtl/macros -Y .v -o $(GATE_TOP_DIR)/reset/sim -s crs_redbox_reset_tb \
+	     dv/gates/crs_redbox_reset_tb.sv $(GATE_TOP_DIR)/reset/crs_redbox_gates.v $(GATE_CELLS) \
+	     >$(GATE_TOP_DIR)/reset/build.log 2>&1 && \
+	   vvp -n $(GATE_TOP_DIR)/reset/sim >$$log 2>&1 && tail -n 1 $$log | grep -q '^TEST PASSED'; then \
+	  echo "PASS netlist from X in $$((SECONDS - start)) s: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
+	else \
+	  echo "FAIL netlist from X, see $$log"; failed=1; \
+	fi; \
+	start=$$SECONDS; \
+	if $(GATE_TOP_VERILATOR) -Irtl -f dv/tb.f $(TOP_NETLIST) rtl/macros/fakeram7_*.v $(GATE_CELLS) \
+	     --top-module crs_tb --Mdir $(GATE_TOP_DIR)/sim/top/obj -o ../crs_sim \
+	     >$(GATE_TOP_DIR)/sim/top/build.log 2>&1 </dev/null; then \
+	  echo "built the top bench on the netlist in $$((SECONDS - start)) s"; \
+	  for test in $(GATE_TOP_TESTS); do \
+	    TEST_OUT=$(GATE_TOP_DIR) TEST_TIMEOUT=$(GATE_TOP_TIMEOUT) dv/scripts/run_tests.sh --one top $$test $(GATE_TOP_SEED); \
+	    result=$$(cat $(GATE_TOP_DIR)/top_$${test}_$(GATE_TOP_SEED)/result 2>/dev/null || echo "FAIL no result"); \
+	    case "$$result" in \
+	      PASS*) echo "PASS top $$test $(GATE_TOP_SEED) on the netlist: $${result#PASS }";; \
+	      *) echo "FAIL top $$test $(GATE_TOP_SEED) on the netlist: $$result"; failed=1;; \
+	    esac; \
+	  done; \
+	else \
+	  echo "FAIL the top bench did not build on the netlist, see $(GATE_TOP_DIR)/sim/top/build.log"; failed=1; \
+	fi; \
+	exit $$failed
+
 clean:
-	rm -rf build/test build/coverage build/elab build/mutants build/model build/formal build/syn build/gates
+	rm -rf build/test build/coverage build/elab build/mutants build/model build/formal build/syn build/gates build/gates_top
