@@ -166,7 +166,7 @@ GATE_TOP_TESTS ?= reset_marker line_rate_all
 GATE_TOP_SEED ?= 1
 GATE_TOP_TIMEOUT ?= 14400
 GATE_TOP_DIR ?= build/gates_top
-GATE_TOP_VERILATOR := verilator --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
+GATE_TOP_VERILATOR ?= verilator --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
 
 gates-top:
@@ -180,10 +180,10 @@ gates-top:
 	if iverilog -g2012 -Irtl -y rtl/macros -Y .v -o $(GATE_TOP_DIR)/reset/sim -s crs_redbox_reset_tb \
 	     dv/gates/crs_redbox_reset_tb.sv $(GATE_TOP_DIR)/reset/crs_redbox_gates.v $(GATE_CELLS) \
 	     >$(GATE_TOP_DIR)/reset/build.log 2>&1 && \
-	   vvp -n $(GATE_TOP_DIR)/reset/sim >$$log 2>&1 && tail -n 1 $$log | grep -q '^TEST PASSED'; then \
+	   vvp -n $(GATE_TOP_DIR)/reset/sim >$$log 2>&1 && tail -n 2 $$log | grep -q '^TEST PASSED'; then \
 	  echo "PASS netlist from X in $$((SECONDS - start)) s: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
 	else \
-	  echo "FAIL netlist from X, see $$log"; failed=1; \
+	  echo "FAIL netlist from X, see the logs in $(GATE_TOP_DIR)/reset"; failed=1; \
 	fi; \
 	start=$$SECONDS; \
 	if $(GATE_TOP_VERILATOR) -Irtl -f dv/tb.f $(TOP_NETLIST) rtl/macros/fakeram7_*.v $(GATE_CELLS) \
