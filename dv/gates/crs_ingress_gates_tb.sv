@@ -47,6 +47,7 @@ module crs_ingress_gates_tb;
   integer                    cycle = 0;
   integer                    seed = 1;
   integer                    frame;
+  integer                    frames;
 
   always #1.5 clk = !clk;
 
@@ -284,11 +285,12 @@ module crs_ingress_gates_tb;
   // SEQUENCE
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("frames=%d", frames)) frames = FRAMES;
     fork
       reset_design();
       begin
         repeat (RESET_CYCLES + 4) @(posedge clk);
-        for (frame = 0; frame < FRAMES / 2; frame = frame + 1) send_frame();
+        for (frame = 0; frame < frames / 2; frame = frame + 1) send_frame();
       end
     join
 
@@ -300,12 +302,12 @@ module crs_ingress_gates_tb;
         reset_design();
       end
     join
-    for (frame = 0; frame < FRAMES / 2; frame = frame + 1) send_frame();
+    for (frame = 0; frame < frames / 2; frame = frame + 1) send_frame();
 
     repeat (2000) @(posedge clk);
-    $display("%0d frames in, %0d ops and %0d crossbar words compared, %0d mismatches", FRAMES, ops,
+    $display("%0d frames in, %0d ops and %0d crossbar words compared, %0d mismatches", frames, ops,
              words, errors);
-    if (errors == 0 && ops > FRAMES && words > FRAMES * 10) $display("TEST PASSED gates_ingress");
+    if (errors == 0 && ops > frames && words > frames * 10) $display("TEST PASSED gates_ingress");
     else $display("TEST FAILED gates_ingress");
     $finish;
   end
