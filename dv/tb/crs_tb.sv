@@ -1102,6 +1102,7 @@ module crs_tb;
       fail("no queue filled up");
     check_counters(missing, missing_error);
     if (classifier_checks) check_classifier();
+    if (priority_all) check_priority_all();
     check_latency();
 
     for (int p = 0; p < 4; p++) begin
@@ -1203,12 +1204,13 @@ module crs_tb;
   `include "crs_tb_coverage.svh"
   `include "crs_tb_counters.svh"
   `include "crs_tb_corners.svh"
+  `include "crs_tb_bounds.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 8;
+  localparam int TEST_GROUPS = 9;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -1265,6 +1267,14 @@ module crs_tb;
     bit found;
     wait (test_started);
     run_corner_test(test_name, found);
+    if (found) test_done = 1;
+    else test_missed++;
+  end
+
+  initial begin : g_group_bounds
+    bit found;
+    wait (test_started);
+    run_bound_test(test_name, found);
     if (found) test_done = 1;
     else test_missed++;
   end
