@@ -178,6 +178,8 @@ module crs_ref_model;
 
   int unsigned count[EV_N];
   int held_error_free[4];  // held error frames that a full queue may have refused instead
+  longint refused_header[4][$];  // byte 23 cycle of each frame an output surely refused
+  bit refused_express[4][$];
   bit dup_race;  // a twin race left the per-port duplicate counters free
   int next_group;
   int resets;
@@ -948,6 +950,12 @@ module crs_ref_model;
     history_unsure.delete();
     history_stamp.delete();
     history_overwrites = 0;
+    hist_slot.delete();
+    foreach (hist_stash_used[i]) hist_stash_used[i] = 0;
+    foreach (refused_header[o]) begin
+      refused_header[o].delete();
+      refused_express[o].delete();
+    end
     node_known.delete();
     node_stamp.delete();
     proxy_seq_down.delete();
@@ -986,6 +994,7 @@ module crs_ref_model;
   initial begin
     next_group = 1;
     resets = 0;
+    history_exact = 0;
     age_ambiguous = 0;
     age_margin = 40;
     police_ambiguous = 0;
@@ -1209,12 +1218,121 @@ module crs_ref_model;
     return rows;
   endfunction
 
+  // EXACT HISTORY PLACEMENT
+  // With history_exact set, every entry sits in a way slot or one of the eight stash slots that
+  // the whole table shares, as the specification places them. Relocation is taken as settled
+  // before each insert, which holds while ops leave the lookup idle between frames.
+  bit            history_exact;
+  bit     [47:0] hist_slot      [int];  // way * 256 + row
+  bit     [47:0] hist_stash     [STASH_ENTRIES];
+  bit            hist_stash_used[STASH_ENTRIES];
+
+  function automatic bit hist_live(bit [47:0] mac);
+    return history.exists(mac) && !aged_out(history_stamp[mac], hist_forget, 0);
+  endfunction
+
+  function automatic int hist_key(bit [47:0] mac, int way);
+    return 256 * way + crs_table_hash_pkg::table_row(mac, way, HIST_ROW_BITS);
+  endfunction
+
+  function automatic bit hist_slot_free(int key);
+    return !hist_slot.exists(key) || !hist_live(hist_slot[key]);
+  endfunction
+
+  function automatic void hist_forget_slots(bit [47:0] mac);
+    int keys[$];
+    foreach (hist_slot[k]) if (hist_slot[k] == mac) keys.push_back(k);
+    foreach (keys[i]) hist_slot.delete(keys[i]);
+    foreach (hist_stash[i]) if (hist_stash_used[i] && hist_stash[i] == mac) hist_stash_used[i] = 0;
+  endfunction
+
+  // Stash entries move to a free candidate, or trade with an older candidate, until none can
+  function automatic void hist_exact_settle();
+    bit moved;
+    bit [47:0] entry;
+    int oldest_key;
+    int rounds;
+    foreach (hist_stash[i])
+    if (hist_stash_used[i] && !hist_live(hist_stash[i])) hist_stash_used[i] = 0;
+    rounds = 0;
+    do begin
+      moved = 0;
+      rounds++;
+      for (int i = 0; i < STASH_ENTRIES && !moved; i++) begin
+        if (!hist_stash_used[i]) continue;
+        entry = hist_stash[i];
+        oldest_key = -1;
+        for (int w = 0; w < crs_table_hash_pkg::WAYS && !moved; w++) begin
+          if (hist_slot_free(hist_key(entry, w))) begin
+            hist_slot[hist_key(entry, w)] = entry;
+            hist_stash_used[i] = 0;
+            moved = 1;
+          end else if (oldest_key < 0 || history_stamp[hist_slot[hist_key(entry, w)]] <
+                       history_stamp[hist_slot[oldest_key]])
+            oldest_key = hist_key(entry, w);
+        end
+        if (!moved && history_stamp[hist_slot[oldest_key]] < history_stamp[entry]) begin
+          hist_stash[i] = hist_slot[oldest_key];
+          hist_slot[oldest_key] = entry;
+          moved = 1;
+        end
+      end
+    end while (moved && rounds < 100);
+  endfunction
+
+  // A new source takes a free candidate, or the slot of its oldest candidate, which moves to a
+  // free stash slot or overwrites the oldest stash entry of the whole table
+  function automatic void hist_exact_insert(bit [47:0] source);
+    int oldest_key;
+    int target;
+    bit [47:0] displaced;
+    hist_forget_slots(source);
+    hist_exact_settle();
+    oldest_key = -1;
+    for (int w = 0; w < crs_table_hash_pkg::WAYS; w++) begin
+      if (hist_slot_free(hist_key(source, w))) begin
+        hist_slot[hist_key(source, w)] = source;
+        return;
+      end
+      if (oldest_key < 0 ||
+          history_stamp[hist_slot[hist_key(source, w)]] < history_stamp[hist_slot[oldest_key]])
+        oldest_key = hist_key(source, w);
+    end
+    displaced = hist_slot[oldest_key];
+    hist_slot[oldest_key] = source;
+    target = -1;
+    foreach (hist_stash[i]) if (target < 0 && !hist_stash_used[i]) target = i;
+    if (target < 0) begin
+      target = 0;
+      foreach (hist_stash[i])
+      if (history_stamp[hist_stash[i]] < history_stamp[hist_stash[target]]) target = i;
+      history.delete(hist_stash[target]);
+      history_stamp.delete(hist_stash[target]);
+      history_overwrites++;
+      count[STASH_OVF]++;
+    end
+    hist_stash[target] = displaced;
+    hist_stash_used[target] = 1;
+  endfunction
+
+  // Where the model holds an entry: a way slot key, 1024 + a stash slot, or -1
+  function automatic int hist_where(bit [47:0] mac);
+    if (!hist_live(mac)) return -1;
+    foreach (hist_slot[k]) if (hist_slot[k] == mac) return k;
+    foreach (hist_stash[i]) if (hist_stash_used[i] && hist_stash[i] == mac) return 1024 + i;
+    return -1;
+  endfunction
+
   function automatic void history_make_room(bit [47:0] source);
     bit [31:0] rows;
     bit [47:0] oldest;
     longint first;
     longint second;
     int live;
+    if (history_exact) begin
+      hist_exact_insert(source);
+      return;
+    end
     rows = history_set(source);
     live = 0;
     first = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -1854,6 +1972,8 @@ module crs_ref_model;
       if (!flight[port].mask[out_port]) continue;
       if (flight[port].refused[out_port]) begin
         count[64+8*out_port+(flight[port].express ? DROP_EXPRESS : DROP_NORMAL)]++;
+        refused_header[out_port].push_back(flight[port].header_cycle);
+        refused_express[out_port].push_back(flight[port].express);
         continue;
       end
       held = port == PORT_HOST ||

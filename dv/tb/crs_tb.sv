@@ -1102,7 +1102,7 @@ module crs_tb;
       fail("no queue filled up");
     check_counters(missing, missing_error);
     if (classifier_checks) check_classifier();
-    if (priority_all) check_priority_all();
+    check_bounds();
     check_latency();
 
     for (int p = 0; p < 4; p++) begin

@@ -2,21 +2,23 @@
 // verilator lint_off WIDTHTRUNC
 
 // COUNTER WATCH
-// Every change of a model counter is logged at the cycle of the input handshake that caused it.
-// A counter read is bounded below by the changes that must have reached the counter when the read
-// was sampled and above by those that may have, and is checked once the log has passed it.
+// Every change of a model counter is logged at the cycle of the port handshake that caused it. A
+// read accepted at least the specification's bound after that handshake must include the change,
+// and a read accepted before it must not. Output counters are taken from the beats seen at the
+// outputs instead of the model.
 localparam int WATCH_WORDS = `CRS_EV_N + 3 * `CRS_RULES;  // event counters, then rule words
-localparam int WINDOW_HEADER = 40;  // byte 23 to the header op
-localparam int WINDOW_END = 64;  // last byte to the end-of-frame op
-localparam int WINDOW_NONE = -1;  // no window given, only the order of reads is checked
-// A ring frame of 1,540 bytes is truncated three beats before its tlast. The host input may stall
-// between beats, so its long frames are 1,537 bytes and end on the beat that truncates them.
-localparam int WATCH_EARLY = 3;
+localparam int WINDOW_HEADER = 64;  // byte 23 at the input
+localparam int WINDOW_END = 96;  // last beat at the input
+localparam int WINDOW_SUP = 256;  // last beat of a supervision frame at A or B
+localparam int WINDOW_OUTPUT = 4;  // last beat at the output
+localparam int WINDOW_HOST_FIRST = 8;  // host tready rise to its discarded first frame's count
+localparam int WINDOW_NONE = -1;  // no bound from the model, only the order of reads is checked
 
 typedef struct {
   int        index;
   longint    accepted;
   bit [31:0] value;
+  int        epoch;
 } watch_read_t;
 
 bit watch_on;
@@ -77,22 +79,87 @@ function automatic string watch_name(int index);
   return $sformatf("%s[%0d]", kinds[(index-`CRS_EV_N)%3], (index - `CRS_EV_N) / 3);
 endfunction
 
-// Header counters follow the header op and end counters the end-of-frame op. Output counters,
-// the stash overwrite and the supervision counters have no time given.
+// The handshake each counter belongs to. Queue drops belong to byte 23, which the model does not
+// know until admission is settled, and DROP_HELD_ERR and SUP_TX have rules of their own, so the
+// watch only checks their order. A refused supervision node shares NODE_REFUSED with data frames
+// and takes the longer bound.
 function automatic int watch_window(int index);
   int field;
   if (index >= `CRS_EV_N) return (index - `CRS_EV_N) % 3 == 1 ? WINDOW_END : WINDOW_HEADER;
   if (index >= `CRS_EV_GLOBAL_BASE) begin
     field = index - `CRS_EV_GLOBAL_BASE;
-    if (field == `CRS_EV_TWIN_LOSS || field == `CRS_EV_NODE_REFUSED) return WINDOW_END;
-    if (field == `CRS_EV_STASH_OVF || field == `CRS_EV_SUP_TX || field == `CRS_EV_SUP_RX)
-      return WINDOW_NONE;
+    if (field == `CRS_EV_TWIN_LOSS || field == `CRS_EV_STASH_OVF) return WINDOW_END;
+    if (field == `CRS_EV_NODE_REFUSED || field == `CRS_EV_SUP_RX) return WINDOW_SUP;
+    if (field == `CRS_EV_SUP_TX) return WINDOW_NONE;
     return WINDOW_HEADER;
   end
-  if (index >= `CRS_EV_OUT_BASE(0)) return index % 8 >= 6 ? WINDOW_HEADER : WINDOW_NONE;
+  if (index >= `CRS_EV_OUT_BASE(0)) begin
+    field = index % 8;
+    if (field == `CRS_EV_TX_FRAMES || field == `CRS_EV_TX_ERR) return WINDOW_OUTPUT;
+    return field >= 6 ? WINDOW_HEADER : WINDOW_NONE;
+  end
   field = index % 16;
   if (field >= `CRS_EV_RX_BAD_FCS && field <= `CRS_EV_RX_TRUNC) return WINDOW_END;
   return WINDOW_HEADER;
+endfunction
+
+// OUTPUT LOG
+// Every frame end at an output, with its epoch and running totals of frames and frames with
+// tuser, for TX_FRAMES and TX_ERR. The reset marker is no frame.
+int out_epoch;
+bit out_marker_wanted[4];
+longint out_end_cycle[4][$];
+int out_end_epoch[4][$];
+int out_end_frames[4][$];
+int out_end_errors[4][$];
+
+initial begin
+  out_epoch = 0;
+  foreach (out_marker_wanted[p]) out_marker_wanted[p] = 1;
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    if (!out_marker_wanted[0]) out_epoch++;
+    foreach (out_marker_wanted[p]) out_marker_wanted[p] = 1;
+  end else begin
+    for (int p = 0; p < 4; p++) begin
+      if (!(out_tvalid[p] && out_tready[p] && out_tlast[p])) continue;
+      if (out_marker_wanted[p]) begin
+        if (out_tuser[p]) out_marker_wanted[p] = 0;
+        continue;
+      end
+      if (out_end_cycle[p].size() != 0 && out_end_epoch[p][$] == out_epoch) begin
+        out_end_frames[p].push_back(out_end_frames[p][$] + 1);
+        out_end_errors[p].push_back(out_end_errors[p][$] + out_tuser[p]);
+      end else begin
+        out_end_frames[p].push_back(1);
+        out_end_errors[p].push_back(out_tuser[p]);
+      end
+      out_end_cycle[p].push_back(cycle);
+      out_end_epoch[p].push_back(out_epoch);
+    end
+  end
+end
+
+// Frames, or frames with tuser, that ended at an output in one epoch up to cycle limit
+function automatic longint out_total_at(int port, bit errors, int epoch, longint limit);
+  int low;
+  int high;
+  int middle;
+  int found;
+  low   = 0;
+  high  = out_end_cycle[port].size() - 1;
+  found = -1;
+  while (low <= high) begin
+    middle = (low + high) / 2;
+    if (out_end_cycle[port][middle] <= limit) begin
+      found = middle;
+      low   = middle + 1;
+    end else high = middle - 1;
+  end
+  if (found < 0 || out_end_epoch[port][found] != epoch) return 0;
+  return errors ? out_end_errors[port][found] : out_end_frames[port][found];
 endfunction
 
 // Model count after every change logged up to cycle limit
@@ -145,13 +212,28 @@ function automatic void watch_evaluate(watch_read_t read);
     watch_untimed++;
     return;
   end
-  low  = watch_total_at(index, read.accepted - window - 3);
-  high = watch_total_at(index, read.accepted + 1 + WATCH_EARLY);
+  if (index >= `CRS_EV_OUT_BASE(0) && index < `CRS_EV_GLOBAL_BASE && window == WINDOW_OUTPUT) begin
+    low = out_total_at(
+        (index -
+        `CRS_EV_OUT_BASE(0)
+        ) / 8,
+        index % 8 == `CRS_EV_TX_ERR,
+        read.epoch,
+        read.accepted - window
+    );
+    high = out_total_at((index - `CRS_EV_OUT_BASE(0)) / 8, index % 8 == `CRS_EV_TX_ERR, read.epoch,
+                        read.accepted);
+  end else begin
+    low  = watch_total_at(index, read.accepted - window);
+    high = watch_total_at(index, read.accepted);
+  end
 
   // The host counts its discarded first frame when tready rises, before that frame ends
   if (index == 16 * PORT_HOST + `CRS_EV_RX_TRUNC && ready_rise[PORT_HOST] >= 0) begin
     rise = reset_release + 1 + ready_rise[PORT_HOST];
     if (read.accepted + 1 >= rise && high < watch_base[index] + 1) high = watch_base[index] + 1;
+    if (read.accepted >= rise + WINDOW_HOST_FIRST && low < watch_base[index] + 1)
+      low = watch_base[index] + 1;
   end
 
   watch_checked++;
@@ -231,6 +313,7 @@ task automatic watch_read(int index);
   read.index = index;
   read.accepted = last_read_accept;
   read.value = value;
+  read.epoch = out_epoch;
   watch_reads.push_back(read);
 endtask
 
