@@ -163,6 +163,7 @@ localparam int TRUNC_MIN_EARLY = 6;  // reads wanted between the cut and the las
 
 int in_beats[4];
 int in_ends[4];
+longint in_kept_cycle[4];  // beat of byte 1,535, the last byte kept
 longint in_cut_cycle[4];
 longint in_last_cycle[4];
 
@@ -177,6 +178,7 @@ always @(posedge clk) begin
     if (!rst_n) in_beats[p] = 0;
     else if (in_tvalid[p] && in_tready[p]) begin
       in_beats[p]++;
+      if (in_beats[p] == 1536) in_kept_cycle[p] = cycle;
       if (in_beats[p] == 1537) in_cut_cycle[p] = cycle;
       if (in_tlast[p]) begin
         in_last_cycle[p] = cycle;
@@ -187,17 +189,52 @@ always @(posedge clk) begin
   end
 end
 
+// A held copy of a truncated frame is dropped when ring A comes to it, which with A idle is
+// within 256 cycles starting 96 after the last beat, and never before the last byte kept
+task automatic trunc_held_check(int port, longint accepts[$], bit [31:0] values[$],
+                                int unsigned count_before);
+  int checked;
+  checked = 0;
+  foreach (accepts[k]) begin
+    if (accepts[k] < in_kept_cycle[port] && values[k] != count_before)
+      fail($sformatf(
+           "DROP_HELD_ERR[0] read %0d at %0d, before the last byte kept at %0d",
+           values[k],
+           accepts[k],
+           in_kept_cycle[port]
+           ));
+    if (accepts[k] > in_last_cycle[port] + WINDOW_END + 256) begin
+      checked++;
+      if (values[k] != count_before + 1)
+        fail($sformatf(
+             "DROP_HELD_ERR[0] read %0d at %0d, %0d expected after the last beat at %0d",
+             values[k],
+             accepts[k],
+             count_before + 1,
+             in_last_cycle[port]
+             ));
+    end
+  end
+  if (checked == 0) fail("no DROP_HELD_ERR read after its bound");
+endtask
+
 task automatic test_trunc_counts();
   bit [127:0] value;
   bit [127:0] mask;
   bytes_t frame;
   bit [47:0] source;
   longint accepts[$];
+  longint held_accepts[$];
+  bit [31:0] held_values[$];
+  bit [31:0] read_value;
+  int unsigned held_before;
+  longint stop;
   int ends;
   int length;
   int early;
   int late;
   int trunc_index;
+  int held_index;
   classifier_checks = 1;
   learn_tables(1, 1);
   value = 0;
@@ -205,6 +242,7 @@ task automatic test_trunc_counts();
   match_etype(value, mask, TRUNC_TYPE);
   install_rule(0, value, mask, action_of(4'hF, 0, 0, 0, 0, 1));
   install_policer(0, 1000000, 1000, 30000);
+  held_index = `CRS_EV_OUT_BASE(PORT_A) + `CRS_EV_DROP_HELD_ERR;
   watch_start();
 
   for (int round = 0; round < TRUNC_ROUNDS; round++) begin
@@ -219,17 +257,24 @@ task automatic test_trunc_counts();
       trunc_index = 16 * p + `CRS_EV_RX_TRUNC;
       ends = in_ends[p];
       accepts.delete();
+      held_accepts.delete();
+      held_values.delete();
+      held_before = u_model.count[held_index];
       send(p, frame);
 
       // Reads until the last beat, then past the bound
-      while (in_ends[p] == ends) begin
+      stop = -1;
+      while (stop < 0 || cycle < stop) begin
         watch_read(trunc_index);
         accepts.push_back(last_read_accept);
         if ($urandom_range(3) == 0) watch_read(`CRS_EV_N + 1);
-      end
-      while (cycle < in_last_cycle[p] + WINDOW_END + 40) begin
-        watch_read(trunc_index);
-        accepts.push_back(last_read_accept);
+        if (p >= PORT_INTER) begin
+          reg_read(12'(`CRS_REG_COUNTER + 4 * held_index), read_value);
+          held_accepts.push_back(last_read_accept);
+          held_values.push_back(read_value);
+        end
+        if (stop < 0 && in_ends[p] != ends)
+          stop = in_last_cycle[p] + WINDOW_END + (p >= PORT_INTER ? 256 + 40 : 40);
       end
       early = 0;
       late  = 0;
@@ -246,6 +291,7 @@ task automatic test_trunc_counts();
              early,
              late
              ));
+      if (p >= PORT_INTER) trunc_held_check(p, held_accepts, held_values, held_before);
       wait_cycles(200);
     end
   end

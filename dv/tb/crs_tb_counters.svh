@@ -107,6 +107,7 @@ endfunction
 // Every frame end at an output, with its epoch and running totals of frames and frames with
 // tuser, for TX_FRAMES and TX_ERR. The reset marker is no frame.
 int out_epoch;
+bit out_in_reset;
 bit out_marker_wanted[4];
 longint out_end_cycle[4][$];
 int out_end_epoch[4][$];
@@ -115,14 +116,17 @@ int out_end_errors[4][$];
 
 initial begin
   out_epoch = 0;
+  out_in_reset = 0;
   foreach (out_marker_wanted[p]) out_marker_wanted[p] = 1;
 end
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    if (!out_marker_wanted[0]) out_epoch++;
+    if (!out_in_reset) out_epoch++;
+    out_in_reset = 1;
     foreach (out_marker_wanted[p]) out_marker_wanted[p] = 1;
   end else begin
+    out_in_reset = 0;
     for (int p = 0; p < 4; p++) begin
       if (!(out_tvalid[p] && out_tready[p] && out_tlast[p])) continue;
       if (out_marker_wanted[p]) begin
