@@ -43,7 +43,8 @@ Features and their tests
        ``history set_race``, ``history set_race_aged``, ``history set_race_touch``,
        ``history forget_flight`` (forget time 1 with a tick inside the bypass window),
        ``history sweep_starve`` (relocation in every idle slot past two wraps of the tick stamp),
-       ``top aging``,
+       ``top aging``, ``top hist_stash_overflow``, ``top hist_stash_victim`` (the victim of a full
+       stash across three sets),
        ``ring ring_768`` (stash
        high-water mark from ``HIST_STASH``), ``ring history_crowd``
    * - table hashing (Table hashing)
@@ -71,11 +72,12 @@ Features and their tests
        (frame data, order, ``tuser`` and held-error drops at the host output of one queue and
        editor), ``egress priority`` (the next frame chosen after the last beat, express first),
        ``egress drop_stream`` (good 60-byte frames offered within 64 cycles of the last beat while
-       dropped held frames are taken before them), ``top express_priority``
+       dropped held frames are taken before them), ``top express_priority``,
+       ``top express_priority_all``
    * - egress editing and prediction (Egress editing)
      - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``
-   * - errors (Errors)
-     - ``top errors``, ``top oversize_class``
+   * - errors (Errors, Truncation)
+     - ``top errors``, ``top oversize_class``, ``top trunc_counts``
    * - supervision rounds, frames and host injection (Supervision, Host frames)
      - ``supervision sender``, ``supervision sender_busy_host``, ``supervision sender_modes``,
        ``supervision sender_back_to_back``, ``supervision sender_short_host``,
@@ -121,9 +123,11 @@ Features and their tests
      - ``top cov_ring_b_errors``, ``top cov_reboot_host``
    * - express latency bound (Express latency bound)
      - ``top express_latency``, ``top express_latency_60``, ``top express_priority`` (strict
-       priority)
-   * - counters under load, read in time and across reset (Counters, Registers, Clock and reset)
-     - ``top counters_storm``, ``top counters_reset``
+       priority), ``top express_priority_all``
+   * - counters under load, read in time and across reset (Counter timing, Registers, Clock and
+       reset)
+     - ``top counters_storm``, ``top counters_reset``, ``top counters_load``, ``top trunc_counts``,
+       ``top hist_stash_victim``
 
 Supervision in the top testbench
 --------------------------------
@@ -289,27 +293,42 @@ priority). A normal frame fails the test when an express frame for its output wa
 cycle in which the frame before it ended there and started after it. A run in which fewer than
 three express frames found the output busy fails too.
 
+``express_priority_all`` applies the same rule to every output. All four inputs send multicast and
+unicast frames, about one in six of them express, so that each output is offered three times its
+rate by three inputs. Interlink express frames are of a predicted type (cut through) or not (held
+toward the ring), and host frames are always held. At each frame boundary of an output, the check
+sorts the express frames that had not started yet:
+
+* an express frame whose queued-by time is at or before the last beat is surely queued, so the next
+  frame must be express (a decided case);
+* an express frame whose byte 23 (or last byte, when held) came before the last beat but whose
+  queued-by time is later may or may not be queued, so either class may follow (an open case).
+
+The log shows how often each outcome happened, and a run with fewer than eight decided cases at
+any output fails.
+
 Counters in time
 ----------------
 
-The testbench logs every change of a model counter with the cycle of the input handshake that made
-it, and checks a counter read against that log once the log has passed the read. A read is
-sampled in the cycle after it is accepted, and a counter shows an event two cycles after the event,
-so the value read must lie between two model counts:
+The testbench logs every change of a model counter with the cycle of the port handshake that made
+it, and checks a counter read against that log once the log has passed the read. Counter timing in
+the specification gives each counter its handshake and a bound, so the value read must lie between
+two counts:
 
-* the events that had certainly happened, those whose window ended at least three cycles before
-  the read was accepted;
-* the events that may have happened, those whose handshake came no more than four cycles after
-  it. The extra cycles cover a frame over 1,536 bytes, which is truncated a few beats before its
-  tlast.
+* the events whose handshake came at least the bound before the read was accepted (64 cycles after
+  byte 23 for the header counters and rule frame counters, 96 after the last input beat for the
+  end counters, ``TWIN_LOSS``, ``STASH_OVF`` and ``RULE_BYTES``, 256 for ``SUP_RX`` and
+  ``NODE_REFUSED``, and 8 after the rise of ``s_host_tready`` for the host's discarded first frame);
+* the events whose handshake came no later than the cycle the read was accepted.
 
-The specification gives windows for the policer check (40 cycles after byte 23) and the debit (64
-cycles after the last byte) only, so we take those for the other counters of the header op
-(``RX_FRAMES``, the drop and duplicate counters, ``BEHIND``, ``NO_TARGET``, ``PROXY_REFUSED``,
-``RULE_FRAMES``, ``RULE_POLICED``) and of the end (``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_RUNT``,
-``RX_TRUNC``, ``TWIN_LOSS``, ``NODE_REFUSED``, ``RULE_BYTES``). The output counters, ``STASH_OVF``,
-``SUP_TX`` and ``SUP_RX`` have no time at all, so their reads are only checked never to fall. Every
-counter read is also checked never to fall below an earlier read of the same counter.
+``NODE_REFUSED`` of a data frame has a bound of 96 cycles, but the log cannot tell it from one made
+by a supervision op, so it takes 256. ``TX_FRAMES`` and ``TX_ERR`` are counted from the frame ends
+seen at the outputs, with a bound of 4 cycles, and not from the model. ``DROP_EXPRESS`` and
+``DROP_NORMAL`` belong to byte 23 of the refused frame, which the model knows only once the outputs
+have been matched, so ``counters_load`` checks their reads at the end of the test. ``PRED_MISMATCH``,
+``DROP_HELD_ERR`` and ``SUP_TX`` reads are only checked never to fall, apart from the held-error
+drops of ``trunc_counts``. Every counter read is also checked never to fall below an earlier read
+of the same counter.
 
 ``counters_storm`` sends runts (runs of up to 220 one-byte runts among them), bad-FCS, size-error
 and truncated frames on all four inputs back to back at one byte a cycle, among frames that a
@@ -323,6 +342,29 @@ counter words in one cycle, one word in 40 cycles running, or every kind of even
 from the first cycle after reset, through the init walk, until 700 cycles later. Every read before
 ``tready`` rises must be 0, and the host's discarded first frame may count from the rise of
 ``tready``. Counter wrap at 32 bits takes 2^32 events and is not tested.
+
+``trunc_counts`` sends frames of 1,600 to 2,000 bytes one at a time on every input, all matching one
+policed rule. ``RX_TRUNC`` and ``RULE_BYTES`` are read all the time from before the cut until 136
+cycles after the last beat, and the test fails unless at least six reads fall between the cut and
+the last beat of each frame, where ``RX_TRUNC`` must not show the frame yet. For the interlink and
+host frames, whose copies toward ring A are held and dropped, ``DROP_HELD_ERR`` of ring A must not
+move before the beat of byte 1,535 and must show the drop 352 cycles after the last beat. At the end
+``RULE_BYTES`` must hold 1,536 bytes per frame and the policer levels must show a charge of 1,560
+wire bytes (1,566 for a frame that gains a tag).
+
+``counters_load`` offers every output three times its rate, as ``express_priority_all`` does, with
+bad FCS on some ring frames, and reads output, queue drop and other counters all the time. A
+``DROP_EXPRESS`` or ``DROP_NORMAL`` read must lie between the frames refused at that output whose
+byte 23 came 64 cycles or more before the read and those whose byte 23 came no later than it. The
+test fails when fewer than 20 drop reads met a refusal inside its bound.
+
+``hist_stash_victim`` fills the ways and the shared stash with three sets of sources, one frame at a
+time nine ticks apart, so that the model can place every entry as the specification does. The model
+then names the victim of each overflow, and after each one the test reads every candidate slot of
+the three sets and all eight stash slots and compares them with the model. The cases are a victim
+from another set than the new source, an entry from the ways older than every stash entry (it still
+takes the victim's slot), and a victim that entered the stash last, by relocation after another
+member of its set was refreshed.
 
 Queue admission
 ---------------
