@@ -1720,7 +1720,8 @@ module crs_ref_model;
             pending[port].ahead = ahead;
             pending[port].twin = 0;
             pending[port].header_cycle = cycle;
-            if (!ahead) history_place(sa, flight[port].seq, wanted);
+            // A frame that is a duplicate in every direction writes nothing, so the age stays
+            if (!ahead && wanted != 0) history_place(sa, flight[port].seq, wanted);
             if (wanted == 0) reason = -2;
           end
         end

@@ -232,12 +232,12 @@ function automatic void watch_evaluate(watch_read_t read);
     high = watch_total_at(index, read.accepted);
   end
 
-  // The host counts its discarded first frame when tready rises, before that frame ends
+  // The host counts its discarded first frame when tready rises, before that frame ends, and
+  // ahead of any other truncation since reset
   if (index == 16 * PORT_HOST + `CRS_EV_RX_TRUNC && ready_rise[PORT_HOST] >= 0) begin
     rise = reset_release + 1 + ready_rise[PORT_HOST];
-    if (read.accepted + 1 >= rise && high < watch_base[index] + 1) high = watch_base[index] + 1;
-    if (read.accepted >= rise + WINDOW_HOST_FIRST && low < watch_base[index] + 1)
-      low = watch_base[index] + 1;
+    if (read.accepted + 1 >= rise && high < 1) high = 1;
+    if (read.accepted >= rise + WINDOW_HOST_FIRST && low < 1) low = 1;
   end
 
   watch_checked++;
