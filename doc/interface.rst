@@ -475,8 +475,9 @@ Table capacity and aging
 
 A new source takes a free or stale slot among its four candidates, the lowest way first. Every
 header test or commit that writes an entry updates its age, and an entry's age (``TBL_DATA`` word 3)
-counts the ticks since that last update. An entry whose last update is ``HIST_FORGET`` ticks or more
-in the past is forgotten.
+counts the ticks since that last update. A frame that is a duplicate in every direction it wanted
+writes nothing, at its header or at its end, so it leaves the age as it was. An entry whose last
+update is ``HIST_FORGET`` ticks or more in the past is forgotten.
 
 When all four candidates are live, the new source takes the slot of the oldest of them, the one
 whose last update lies furthest in the past. That entry moves to the stash with its window and age,
