@@ -364,7 +364,8 @@ then names the victim of each overflow, and after each one the test reads every 
 the three sets and all eight stash slots and compares them with the model. The cases are a victim
 from another set than the new source, an entry from the ways older than every stash entry (it still
 takes the victim's slot), and a victim that entered the stash last, by relocation after another
-member of its set was refreshed.
+member of its set was refreshed. At the end a stash member sends a duplicate in every direction,
+which must leave its age and its slot as they were.
 
 Queue admission
 ---------------

@@ -578,7 +578,8 @@ task automatic test_hist_stash_victim();
   victim_send(victim_y[10]);
   victim_expect(victim_x[2], 4, "after Y11");
 
-  // The overwritten X1 is new again, and a surviving stash member is still a duplicate
+  // The overwritten X1 is new again. Y2 is still a duplicate, which writes nothing, so it keeps
+  // its age and stays in the stash.
   victim_send(victim_x[0], 1);
   victim_send(victim_y[1], 1);
   expect_count(`CRS_EV_GLOBAL_BASE + `CRS_EV_STASH_OVF, u_model.history_overwrites);
