@@ -1106,6 +1106,7 @@ module crs_tb;
       fail("no queue filled up");
     check_counters(missing, missing_error);
     if (classifier_checks) check_classifier();
+    check_bounds();
     check_latency();
 
     for (int p = 0; p < 4; p++) begin
@@ -1208,12 +1209,13 @@ module crs_tb;
   `include "crs_tb_counters.svh"
   `include "crs_tb_corners.svh"
   `include "crs_tb_walk.svh"
+  `include "crs_tb_bounds.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 9;
+  localparam int TEST_GROUPS = 10;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -1278,6 +1280,14 @@ module crs_tb;
     bit found;
     wait (test_started);
     run_walk_test(test_name, found);
+    if (found) test_done = 1;
+    else test_missed++;
+  end
+
+  initial begin : g_group_bounds
+    bit found;
+    wait (test_started);
+    run_bound_test(test_name, found);
     if (found) test_done = 1;
     else test_missed++;
   end
