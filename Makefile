@@ -68,11 +68,13 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
 # FORMAL
-# Both tasks run side by side. Each is a bounded run whose depth is set in the .sby file, and a
-# failed, undecided or timed-out task fails the target.
+# The history tasks and the issue wait task run side by side. Each is a bounded run whose depth is
+# set in the .sby file, and a failed, undecided or timed-out task fails the target.
 formal:
 	@mkdir -p build/formal
-	sby -f -j 2 --prefix build/formal/crs_history formal/crs_history.sby bmc cover
+	@TMPDIR=/tmp sby -f --prefix build/formal/crs_issue formal/issue/crs_issue.sby header & issue=$$!; \
+	sby -f -j 2 --prefix build/formal/crs_history formal/crs_history.sby bmc cover; history=$$?; \
+	wait $$issue && [ $$history -eq 0 ]
 
 # PROTOCOL MODELS
 # Each model is compiled to C by rumur and must finish within MODEL_TIMEOUT seconds.

@@ -559,7 +559,9 @@ engine.
   in flight, the few headers that arrive meanwhile, one turn of the five other requesters at its
   priority, and a node write buffer that drains in every cycle without a node read. An op therefore
   leaves its receiver queue within two such waits (130 cycles), and a push finds at most one op
-  queued. Bound checkers assert the 64-cycle and 160-cycle waits and the room at every push.
+  queued. Bound checkers assert the 64-cycle and 160-cycle waits and the room at every push. A
+  bounded formal check of the 64-cycle wait sits beside the header check in
+  ``formal/issue/crs_issue.sby`` (task ``sup``), and the 160-cycle wait is asserted in simulation only.
 
 .. list-table::
    :header-rows: 1
@@ -753,8 +755,12 @@ from the pipeline as follows, and the larger ones leave room for arbitration wai
 
 The two issue bounds, 38 cycles for a header op from its byte 23 and 56 cycles for an end op from
 the cycle after its last beat, are asserted on every input by ``a_header_issue`` and ``a_eof_issue``
-in ``crs_ingress_checker``. Nothing proves them. A host header op can wait behind its own previous
-end op, which is the longest case, and a ring end op waits for room in the node write buffer.
+in ``crs_ingress_checker``. A host header op can wait behind its own previous end op, which is the
+longest case, and a ring end op waits for room in the node write buffer. ``make formal`` checks the
+header bound on the arbiter as built, with the ingress op queues, the admission results and the write
+buffer room replaced by assumptions (see the test plan, Issue wait check). The check is bounded at
+depth 50, and the end op bound is not checked within the time of the target, so neither bound is
+proved.
 
 Interrupts
 ~~~~~~~~~~

@@ -262,6 +262,62 @@ write in flight. The bound checker runs the same two assertions on every history
 which reach far deeper sequences, and ``a_slot_current`` and ``a_one_copy`` check the bypass and the
 single copy of each source there.
 
+Issue wait check
+----------------
+
+``make formal`` also runs a bounded check of the op issue waits that the counter bounds rest on
+(``formal/issue/crs_issue.sby``, harness ``formal/issue/crs_issue_formal.sv``). The harness holds
+the lookup arbiter (``crs_lookup_arb``), the supervision op merge and the two receiver queues
+(``crs_sup_rx_merge``, ``crs_fifo``) as built. The ingress data paths and the tables are replaced by
+free inputs under the assumptions below.
+
+* Each ingress op queue is modelled by its count, the kind at its head and the age of every entry.
+  Header and end ops alternate, and a header goes in only with two entries free, as in
+  ``crs_ingress``.
+* A port takes at most one byte per cycle, and frames are 60 bytes or more. An end op is therefore
+  pushed at least 37 cycles after its header op, and the next header op at least 23 cycles after
+  the end op. The ring inputs run slower than this in the specification (three beats in eight), so
+  the assumption is weaker than the specification's port environment and holds for the host.
+* An end op leaves the head once its decision and admission results are in, which is a free input
+  that must rise within 16 cycles of its header op's issue. This is not proved here.
+* The node and proxy write buffers lose room only after a grant of an op that posts to them (a ring
+  end op or the supervision op, and an interlink op), regain it within 8 cycles and keep it until
+  the next such grant. This is not proved here either.
+* Supervision ops are pushed on each ring at least 224 cycles apart (a 60-byte frame and its 24
+  byte times of overhead at line rate), and the register slave holds a table read until it is
+  taken.
+* A port may start in the middle of a frame whose header op issued before the check starts, so an
+  end op can be pushed in the first cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Result
+     - Concurrent SVA
+   * - a header op issues within 38 cycles of its push
+     - ``header``
+     - holds to depth 50, bounded, in ``make formal``
+     - ``a_header_issue``
+   * - an end op issues within 56 cycles of its push
+     - ``eof``
+     - RESULT_EOF
+     - ``a_eof_issue``
+   * - the merged supervision op is taken within 64 cycles
+     - ``sup``
+     - RESULT_SUP
+     - ``a_issue_wait``
+
+A bounded run from reset can fail a wait bound only at a depth past the bound, so each depth is
+chosen above its bound and only tasks that finish within the 420-second time-out are in
+``make formal``. The ``header`` task took 39 s of wall time on a shared machine. The worst header
+wait within depth 50 lies between HEADER_LOW and HEADER_HIGH cycles, found by copies of the harness
+with the bound lowered: a bound of HEADER_HIGH_MINUS fails at step FAIL_STEP, and a bound of
+HEADER_HIGH holds. The receiver queue wait (``a_queue_wait``, 160 cycles) and the room at every push
+need a depth past 224 cycles and are not checked. An ``abc pdr`` run of the same harness did not
+converge in 400 s.
+
 Policers and the express bound
 ------------------------------
 
