@@ -72,7 +72,7 @@ mutants-draw:
 # set in the .sby file, and a failed, undecided or timed-out task fails the target.
 formal:
 	@mkdir -p build/formal
-	@TMPDIR=/tmp sby -f --prefix build/formal/crs_issue formal/issue/crs_issue.sby header & issue=$$!; \
+	@TMPDIR=/tmp sby -f -j 1 --prefix build/formal/crs_issue formal/issue/crs_issue.sby header sup & issue=$$!; \
 	sby -f -j 2 --prefix build/formal/crs_history formal/crs_history.sby bmc cover; history=$$?; \
 	wait $$issue && [ $$history -eq 0 ]
 

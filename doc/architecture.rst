@@ -560,7 +560,7 @@ engine.
   priority, and a node write buffer that drains in every cycle without a node read. An op therefore
   leaves its receiver queue within two such waits (130 cycles), and a push finds at most one op
   queued. Bound checkers assert the 64-cycle and 160-cycle waits and the room at every push. A
-  bounded formal check of the 64-cycle wait sits beside the header check in
+  formal check of the 64-cycle wait, bounded at depth 68, sits beside the header check in
   ``formal/issue/crs_issue.sby`` (task ``sup``), and the 160-cycle wait is asserted in simulation only.
 
 .. list-table::

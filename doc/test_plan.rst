@@ -302,21 +302,23 @@ free inputs under the assumptions below.
      - ``a_header_issue``
    * - an end op issues within 56 cycles of its push
      - ``eof``
-     - RESULT_EOF
+     - not decided, the solver did not finish step 58 (the first at which the bound can fail) of
+       depth 62 within 400 s, so the task is not in ``make formal``
      - ``a_eof_issue``
    * - the merged supervision op is taken within 64 cycles
      - ``sup``
-     - RESULT_SUP
+     - holds to depth 68, bounded, in ``make formal``
      - ``a_issue_wait``
 
 A bounded run from reset can fail a wait bound only at a depth past the bound, so each depth is
-chosen above its bound and only tasks that finish within the 420-second time-out are in
-``make formal``. The ``header`` task took 39 s of wall time on a shared machine. The worst header
-wait within depth 50 lies between HEADER_LOW and HEADER_HIGH cycles, found by copies of the harness
-with the bound lowered: a bound of HEADER_HIGH_MINUS fails at step FAIL_STEP, and a bound of
-HEADER_HIGH holds. The receiver queue wait (``a_queue_wait``, 160 cycles) and the room at every push
-need a depth past 224 cycles and are not checked. An ``abc pdr`` run of the same harness did not
-converge in 400 s.
+chosen above its bound, and only tasks that finish within the 420-second time-out are in
+``make formal``. The ``header`` task took 39 s and the ``sup`` task 56 s of wall time on a shared
+machine, and ``make formal`` runs them one after the other beside the history tasks. Copies of the
+harness with a lowered bound show that each checked property can fail. A header bound of 24 fails at
+step 49 and one of 26 holds to depth 50, so the longest header wait the check reaches is 25 or 26
+cycles. A supervision bound of 30 fails at step 33. The receiver queue wait (``a_queue_wait``, 160
+cycles) and the room at every push need a depth past 224 cycles and are not checked. An ``abc pdr``
+run of an earlier form of the harness did not converge in 400 s, so nothing here is proved unbounded.
 
 Policers and the express bound
 ------------------------------
