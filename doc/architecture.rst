@@ -759,8 +759,9 @@ in ``crs_ingress_checker``. A host header op can wait behind its own previous en
 longest case, and a ring end op waits for room in the node write buffer. ``make formal`` checks the
 header bound on the arbiter as built, with the ingress op queues, the admission results and the write
 buffer room replaced by assumptions (see the test plan, Issue wait check). The check is bounded at
-depth 50, and the end op bound is not checked within the time of the target, so neither bound is
-proved.
+depth 50, and the end op bound is not decided within the time of the target, so neither bound is
+proved. Under the check's assumptions an end op can wait 53 cycles, which leaves 3 cycles of the
+56.
 
 Interrupts
 ~~~~~~~~~~

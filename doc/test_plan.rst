@@ -316,7 +316,11 @@ chosen above its bound, and only tasks that finish within the 420-second time-ou
 machine, and ``make formal`` runs them one after the other beside the history tasks. Copies of the
 harness with a lowered bound show that each checked property can fail. A header bound of 24 fails at
 step 49 and one of 26 holds to depth 50, so the longest header wait the check reaches is 25 or 26
-cycles. A supervision bound of 30 fails at step 33. The receiver queue wait (``a_queue_wait``, 160
+cycles. A supervision bound of 30 fails at step 33, and a bound of 44 was not decided in 400 s. End
+op bounds of 30, 44 and 52 fail at steps 32, 46 and 54, so an end op can wait 53 cycles within
+depth 56 under these assumptions, 3 cycles short of the bound. In those traces the op waits for its
+admission results and then for room that the other ring's end op and the supervision op take in
+turn. The 8-cycle room assumption is therefore what decides the end op bound. The receiver queue wait (``a_queue_wait``, 160
 cycles) and the room at every push need a depth past 224 cycles and are not checked. An ``abc pdr``
 run of an earlier form of the harness did not converge in 400 s, so nothing here is proved unbounded.
 
