@@ -282,6 +282,68 @@ write in flight. The bound checker runs the same two assertions on every history
 which reach far deeper sequences, and ``a_slot_current`` and ``a_one_copy`` check the bypass and the
 single copy of each source there.
 
+Issue wait check
+----------------
+
+``make formal`` also runs a bounded check of the op issue waits that the counter bounds rest on
+(``formal/issue/crs_issue.sby``, harness ``formal/issue/crs_issue_formal.sv``). The harness holds
+the lookup arbiter (``crs_lookup_arb``), the supervision op merge and the two receiver queues
+(``crs_sup_rx_merge``, ``crs_fifo``) as built. The ingress data paths and the tables are replaced by
+free inputs under the assumptions below.
+
+* Each ingress op queue is modelled by its count, the kind at its head and the age of every entry.
+  Header and end ops alternate, and a header goes in only with two entries free, as in
+  ``crs_ingress``.
+* A port takes at most one byte per cycle, and frames are 60 bytes or more. An end op is therefore
+  pushed at least 37 cycles after its header op, and the next header op at least 23 cycles after
+  the end op. The ring inputs run slower than this in the specification (three beats in eight), so
+  the assumption is weaker than the specification's port environment and holds for the host.
+* An end op leaves the head once its decision and admission results are in, which is a free input
+  that must rise within 16 cycles of its header op's issue. This is not proved here.
+* The node and proxy write buffers lose room only after a grant of an op that posts to them (a ring
+  end op or the supervision op, and an interlink op), regain it within 8 cycles and keep it until
+  the next such grant. This is not proved here either.
+* Supervision ops are pushed on each ring at least 224 cycles apart (a 60-byte frame and its 24
+  byte times of overhead at line rate), and the register slave holds a table read until it is
+  taken.
+* A port may start in the middle of a frame whose header op issued before the check starts, so an
+  end op can be pushed in the first cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Result
+     - Concurrent SVA
+   * - a header op issues within 38 cycles of its push
+     - ``header``
+     - holds to depth 50, bounded, in ``make formal``
+     - ``a_header_issue``
+   * - an end op issues within 56 cycles of its push
+     - ``eof``
+     - not decided, the solver did not finish step 58 (the first at which the bound can fail) of
+       depth 62 within 400 s, so the task is not in ``make formal``
+     - ``a_eof_issue``
+   * - the merged supervision op is taken within 64 cycles
+     - ``sup``
+     - holds to depth 68, bounded, in ``make formal``
+     - ``a_issue_wait``
+
+A bounded run from reset can fail a wait bound only at a depth past the bound, so each depth is
+chosen above its bound, and only tasks that finish within the 420-second time-out are in
+``make formal``. The ``header`` task took 39 s and the ``sup`` task 56 s of wall time on a shared
+machine, and ``make formal`` runs them one after the other beside the history tasks. Copies of the
+harness with a lowered bound show that each checked property can fail. A header bound of 24 fails at
+step 49 and one of 26 holds to depth 50, so the longest header wait the check reaches is 25 or 26
+cycles. A supervision bound of 30 fails at step 33, and a bound of 44 was not decided in 400 s. End
+op bounds of 30, 44 and 52 fail at steps 32, 46 and 54, so an end op can wait 53 cycles within
+depth 56 under these assumptions, 3 cycles short of the bound. In those traces the op waits for its
+admission results and then for room that the other ring's end op and the supervision op take in
+turn. The 8-cycle room assumption is therefore what decides the end op bound. The receiver queue wait (``a_queue_wait``, 160
+cycles) and the room at every push need a depth past 224 cycles and are not checked. An ``abc pdr``
+run of an earlier form of the harness did not converge in 400 s, so nothing here is proved unbounded.
+
 Policers and the express bound
 ------------------------------
 
