@@ -147,7 +147,7 @@ gates:
 	  if [ ! -f $$bench ]; then echo "FAIL $$unit has no gate-level bench"; failed=1; continue; fi; \
 	  if [ ! -f $$netlist ]; then echo "FAIL $$unit: $$netlist is missing, run make pnr TOP=$$unit"; failed=1; continue; fi; \
 	  sed "s/^module $$unit\b/module $${unit}_gates/" $$netlist >build/gates/$${unit}_gates.v; \
-	  if iverilog -g2012 -Irtl -y rtl -y rtl/macros -Y .v -o build/gates/$$unit -s $${unit}_gates_tb \
+	  if iverilog -g2012 -Irtl -Idv/gates -y rtl -y rtl/macros -Y .v -o build/gates/$$unit -s $${unit}_gates_tb \
 	       $$bench build/gates/$${unit}_gates.v $(GATE_CELLS) >$$log 2>&1 && \
 	     vvp -n build/gates/$$unit >>$$log 2>&1 && tail -n 2 $$log | grep -q '^TEST PASSED'; then \
 	    echo "PASS $$unit: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \

@@ -4,12 +4,13 @@
 
 module crs_egress_editor_gates_tb;
 
+  localparam TEST_NAME = "gates_editor";
   localparam integer FRAMES = 400;
   localparam integer RESET_CYCLES = 8;
   localparam integer WATCHDOG = 200000;
 
-  reg                     clk = 1'b0;
-  reg                     rst_n = 1'b0;
+  `include "crs_gates_common.svh"
+
   reg     [          2:0] cfg_net_id = 3'd5;
   reg                     s_valid = 1'b0;
   reg     [`CRS_QW_W-1:0] s_data = {`CRS_QW_W{1'b0}};
@@ -29,12 +30,7 @@ module crs_egress_editor_gates_tb;
   wire                    gate_tuser;
   wire    [          2:0] gate_ev;
 
-  integer                 errors = 0;
   integer                 beats = 0;
-  integer                 cycle = 0;
-  integer                 seed = 1;
-
-  always #1.5 clk = !clk;
 
   // DESIGNS
   crs_egress_editor #(
@@ -73,7 +69,6 @@ module crs_egress_editor_gates_tb;
   // Control outputs must be known and equal from the first cycle after reset. Data outputs are
   // compared on beats only, since the RTL's data registers start at X and hold no reset.
   always @(negedge clk) begin
-    cycle = cycle + 1;
     if (rst_n) begin
       if (^{gate_s_ready, gate_tvalid, gate_ev} === 1'bx) begin
         errors = errors + 1;
@@ -109,17 +104,7 @@ module crs_egress_editor_gates_tb;
       end
       if (rtl_tvalid && m_tready) beats = beats + 1;
     end
-    if (cycle > WATCHDOG) begin
-      $display("ERROR watchdog at cycle %0d", cycle);
-      $display("TEST FAILED gates_editor");
-      $finish;
-    end
   end
-
-  // The low bits of $random repeat with a short period, so every draw takes its top bits.
-  function integer draw(input integer range);
-    draw = ({$random(seed)} >> 16) % range;
-  endfunction
 
   // OUTPUT BACKPRESSURE
   always @(posedge clk) m_tready <= draw(8) != 0;
@@ -177,16 +162,12 @@ module crs_egress_editor_gates_tb;
   // SEQUENCE
   integer frame;
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    release_reset();
     @(posedge clk);
     for (frame = 0; frame < FRAMES; frame = frame + 1) send_frame();
     repeat (4000) @(posedge clk);
     $display("%0d frames in, %0d beats out, %0d mismatches", FRAMES, beats, errors);
-    if (errors == 0 && beats > FRAMES * 60) $display("TEST PASSED gates_editor");
-    else $display("TEST FAILED gates_editor");
-    $finish;
+    finish_test(errors == 0 && beats > FRAMES * 60);
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module crs_egress_queue_gates_tb;
 
+  localparam TEST_NAME = "gates_egress_queue";
   localparam integer PORT = 0;
   localparam integer RESET_CYCLES = 8;
   localparam integer STALL_EVERY = 6000;
@@ -16,8 +17,8 @@ module crs_egress_queue_gates_tb;
   localparam [`CRS_QUOTA_W-1:0] QUOTA_EXPRESS = 9'd64;
   localparam [`CRS_QUOTA_W-1:0] QUOTA_NORMAL = 9'd192;
 
-  reg                        clk = 1'b0;
-  reg                        rst_n = 1'b0;
+  `include "crs_gates_common.svh"
+
   reg     [`CRS_PHASE_W-1:0] phase = {`CRS_PHASE_W{1'b0}};
   reg                        in_valid = 1'b0;
   reg     [   `CRS_XW_W-1:0] in_data = {`CRS_XW_W{1'b0}};
@@ -38,17 +39,12 @@ module crs_egress_queue_gates_tb;
   wire    [ `CRS_PORT_W-1:0] gate_adm_src;
   wire    [             2:0] gate_ev;
 
-  integer                    errors = 0;
-  integer                    cycle = 0;
-  integer                    seed = 1;
   integer                    frames = 0;
   integer                    beats = 0;
   integer                    admitted = 0;
   integer                    refused = 0;
   integer                    resends = 0;
   integer                    cycles = 25000;
-
-  always #1.5 clk = !clk;
 
   // CALENDAR
   // The phase follows the crossbar's counter, which restarts at zero with reset.
@@ -104,7 +100,6 @@ module crs_egress_queue_gates_tb;
   wire [7:0] gate_control = {gate_m_valid, gate_adm_valid, gate_adm_refused, gate_adm_src, gate_ev};
 
   always @(negedge clk) begin
-    cycle = cycle + 1;
     if (rst_n) begin
       if (^gate_control === 1'bx) begin
         errors = errors + 1;
@@ -130,17 +125,7 @@ module crs_egress_queue_gates_tb;
         else admitted = admitted + 1;
       end
     end
-    if (cycle > WATCHDOG) begin
-      $display("ERROR watchdog at cycle %0d", cycle);
-      $display("TEST FAILED gates_egress_queue");
-      $finish;
-    end
   end
-
-  // The low bits of $random repeat with a short period, so every draw takes its top bits.
-  function integer draw(input integer range);
-    draw = ({$random(seed)} >> 16) % range;
-  endfunction
 
   // EDITOR BACKPRESSURE
   // A long stall now and then fills the queues, so admission refuses frames of both classes.
@@ -237,11 +222,9 @@ module crs_egress_queue_gates_tb;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 25000;
     active = {`CRS_NPORTS{1'b0}};
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    release_reset();
     repeat (cycles) begin
       @(posedge clk);
       drive_slot();
@@ -262,10 +245,7 @@ module crs_egress_queue_gates_tb;
     repeat (4000) @(posedge clk);
     $display("%0d frames in, %0d admitted, %0d refused, %0d resent, %0d words out, %0d mismatches",
              frames, admitted, refused, resends, beats, errors);
-    if (errors == 0 && admitted > 200 && refused > 0 && resends > 0 && beats > 5000)
-      $display("TEST PASSED gates_egress_queue");
-    else $display("TEST FAILED gates_egress_queue");
-    $finish;
+    finish_test(errors == 0 && admitted > 200 && refused > 0 && resends > 0 && beats > 5000);
   end
 
 endmodule

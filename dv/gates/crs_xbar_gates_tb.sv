@@ -4,13 +4,15 @@
 
 module crs_xbar_gates_tb;
 
+  localparam TEST_NAME = "gates_xbar";
   localparam integer CYCLES = 20000;
   localparam integer RESET_CYCLES = 8;
+  localparam integer WATCHDOG = 200000;
   localparam integer DATA_W = `CRS_NPORTS * `CRS_XW_W;
   localparam integer SRC_W = `CRS_NPORTS * `CRS_PORT_W;
 
-  reg                        clk = 1'b0;
-  reg                        rst_n = 1'b0;
+  `include "crs_gates_common.svh"
+
   reg     [ `CRS_NPORTS-1:0] in_valid = {`CRS_NPORTS{1'b0}};
   reg     [      DATA_W-1:0] in_data = {DATA_W{1'b0}};
 
@@ -24,13 +26,8 @@ module crs_xbar_gates_tb;
   wire    [      DATA_W-1:0] gate_out_data;
   wire    [       SRC_W-1:0] gate_out_src;
 
-  integer                    errors = 0;
   integer                    words = 0;
-  integer                    cycle = 0;
-  integer                    seed = 1;
   integer                    port;
-
-  always #1.5 clk = !clk;
 
   // DESIGNS
   crs_xbar u_rtl (
@@ -59,7 +56,6 @@ module crs_xbar_gates_tb;
   // Phase, valids and sources must be known and equal from the first cycle after reset. A data
   // word is compared only where its valid is set, since the data registers hold no reset.
   always @(negedge clk) begin
-    cycle = cycle + 1;
     if (rst_n) begin
       if (^{gate_phase, gate_out_valid, gate_out_src} === 1'bx) begin
         errors = errors + 1;
@@ -101,11 +97,6 @@ module crs_xbar_gates_tb;
     end
   end
 
-  // The low bits of $random repeat with a short period, so every draw takes its top bits.
-  function integer draw(input integer range);
-    draw = ({$random(seed)} >> 16) % range;
-  endfunction
-
   // WORD SOURCE
   // Each input offers a random word in three cycles of four on average, also while it faces
   // itself, so only the calendar decides what passes.
@@ -123,9 +114,7 @@ module crs_xbar_gates_tb;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    release_reset();
     repeat (CYCLES) begin
       @(posedge clk);
       drive_inputs();
@@ -145,9 +134,7 @@ module crs_xbar_gates_tb;
 
     repeat (4) @(posedge clk);
     $display("%0d cycles, %0d words compared, %0d mismatches", 2 * CYCLES, words, errors);
-    if (errors == 0 && words > CYCLES) $display("TEST PASSED gates_xbar");
-    else $display("TEST FAILED gates_xbar");
-    $finish;
+    finish_test(errors == 0 && words > CYCLES);
   end
 
 endmodule

@@ -5,7 +5,8 @@
 # for a mutant that only reachability hides. gold_module.v and gate_module.v hold the two sides with
 # gold_ and gate_ before the module name, for a miter that instantiates both and reads their registers.
 # shell.v holds the mutated module's ports with no body, for a proof of the logic around it that takes
-# the module's outputs as free values.
+# the module's outputs as free values. macro_shells.v holds every RAM macro of rtl/macros as a black
+# box with the macro's own ports.
 set -u
 id=$1
 table=dv/mutants/mutants.tsv
@@ -39,6 +40,11 @@ fi
 sed -E 's/^module ([A-Za-z0-9_]+)/module gold_\1/' "$dir/gold.v" >"$dir/gold_module.v"
 sed -E 's/^module ([A-Za-z0-9_]+)/module gate_\1/' "$dir/gate.v" >"$dir/gate_module.v"
 { grep '^`include' "$dir/gold.v"; sed -n '/^module /,/^);/p' "$dir/gold.v"; echo endmodule; } >"$dir/shell.v"
+for macro in rtl/macros/fakeram7_*.v; do
+  echo '(* blackbox *)'
+  sed -n '/^module /,/^);/p' "$macro" | sed -E 's/output reg  /output wire /'
+  echo endmodule
+done >"$dir/macro_shells.v"
 
 failed=0
 for config in "$dir"/*.eqy "$dir"/*.sby; do

@@ -1,9 +1,9 @@
 [gold]
-read_verilog -I. gold.v crs_ram_sp.v macro.v
+read_verilog -I. gold.v crs_ram_sp.v macro_shells.v
 prep -flatten -top crs_csr_counters
 
 [gate]
-read_verilog -I. gate.v crs_ram_sp.v macro.v
+read_verilog -I. gate.v crs_ram_sp.v macro_shells.v
 prep -flatten -top crs_csr_counters
 
 [strategy sat]
