@@ -14,40 +14,24 @@ module crs_counters_tb;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // DUT SIGNALS
-  logic                        clk;
-  logic                        rst_n;
-  logic [`CRS_AXIL_ADDR_W-1:0] axil_awaddr;
-  logic [                 2:0] axil_awprot;
-  logic                        axil_awvalid;
-  wire                         axil_awready;
-  logic [                31:0] axil_wdata;
-  logic [                 3:0] axil_wstrb;
-  logic                        axil_wvalid;
-  wire                         axil_wready;
-  wire  [                 1:0] axil_bresp;
-  wire                         axil_bvalid;
-  logic                        axil_bready;
-  logic [`CRS_AXIL_ADDR_W-1:0] axil_araddr;
-  logic [                 2:0] axil_arprot;
-  logic                        axil_arvalid;
-  wire                         axil_arready;
-  wire  [                31:0] axil_rdata;
-  wire  [                 1:0] axil_rresp;
-  wire                         axil_rvalid;
-  logic                        axil_rready;
-  logic                        init_done;
-  logic [            EV_N-1:0] ev;
-  logic                        rule_hit_valid;
-  logic [     `CRS_RULE_W-1:0] rule_hit_index;
-  logic                        rule_hit_policed;
-  logic                        rule_bytes_valid;
-  logic [     `CRS_RULE_W-1:0] rule_bytes_index;
-  logic [      `CRS_LEN_W-1:0] rule_bytes_len;
-  wire                         tbl_req_valid;
-  wire  [      `CRS_TBL_W-1:0] tbl_req_table;
-  wire  [ `CRS_TBL_SLOT_W-1:0] tbl_req_slot;
-  wire                         tick;
-  wire                         irq;
+  logic clk;
+  logic rst_n;
+
+  `include "crs_tb_axil.svh"
+
+  logic                       init_done;
+  logic [           EV_N-1:0] ev;
+  logic                       rule_hit_valid;
+  logic [    `CRS_RULE_W-1:0] rule_hit_index;
+  logic                       rule_hit_policed;
+  logic                       rule_bytes_valid;
+  logic [    `CRS_RULE_W-1:0] rule_bytes_index;
+  logic [     `CRS_LEN_W-1:0] rule_bytes_len;
+  wire                        tbl_req_valid;
+  wire  [     `CRS_TBL_W-1:0] tbl_req_table;
+  wire  [`CRS_TBL_SLOT_W-1:0] tbl_req_slot;
+  wire                        tick;
+  wire                        irq;
 
   crs_csr u_dut (
       .clk               (clk),
@@ -124,32 +108,6 @@ module crs_counters_tb;
       .tbl_rsp_data      ('0),
       .tick              (tick),
       .irq               (irq)
-  );
-
-  crs_axil_master #(
-      .ADDR_W(`CRS_AXIL_ADDR_W)
-  ) u_axil (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .m_awaddr (axil_awaddr),
-      .m_awprot (axil_awprot),
-      .m_awvalid(axil_awvalid),
-      .m_awready(axil_awready),
-      .m_wdata  (axil_wdata),
-      .m_wstrb  (axil_wstrb),
-      .m_wvalid (axil_wvalid),
-      .m_wready (axil_wready),
-      .m_bresp  (axil_bresp),
-      .m_bvalid (axil_bvalid),
-      .m_bready (axil_bready),
-      .m_araddr (axil_araddr),
-      .m_arprot (axil_arprot),
-      .m_arvalid(axil_arvalid),
-      .m_arready(axil_arready),
-      .m_rdata  (axil_rdata),
-      .m_rresp  (axil_rresp),
-      .m_rvalid (axil_rvalid),
-      .m_rready (axil_rready)
   );
 
   // CLOCK AND TEST CONTROL
