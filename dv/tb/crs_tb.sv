@@ -965,69 +965,24 @@ module crs_tb;
   bit test_done;
   int test_missed;
 
-  initial begin : g_group_tests
-    bit found;
-    wait (test_started);
-    run_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
+  `define CRS_TB_TEST_GROUP(name, runner) \
+  initial begin : name \
+    bit found; \
+    wait (test_started); \
+    runner(test_name, found); \
+    if (found) test_done = 1; \
+    else test_missed++; \
   end
 
-  initial begin : g_group_classifier
-    bit found;
-    wait (test_started);
-    run_classifier_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
-
-  initial begin : g_group_supervision
-    bit found;
-    wait (test_started);
-    run_supervision_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
-
-  initial begin : g_group_tables
-    bit found;
-    wait (test_started);
-    run_table_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
-
-  initial begin : g_group_coverage
-    bit found;
-    wait (test_started);
-    run_coverage_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
-
-  initial begin : g_group_counters
-    bit found;
-    wait (test_started);
-    run_counter_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
-
-  initial begin : g_group_corners
-    bit found;
-    wait (test_started);
-    run_corner_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
-
-  initial begin : g_group_infra
-    bit found;
-    wait (test_started);
-    run_infra_test(test_name, found);
-    if (found) test_done = 1;
-    else test_missed++;
-  end
+  `CRS_TB_TEST_GROUP(g_group_tests, run_test)
+  `CRS_TB_TEST_GROUP(g_group_classifier, run_classifier_test)
+  `CRS_TB_TEST_GROUP(g_group_supervision, run_supervision_test)
+  `CRS_TB_TEST_GROUP(g_group_tables, run_table_test)
+  `CRS_TB_TEST_GROUP(g_group_coverage, run_coverage_test)
+  `CRS_TB_TEST_GROUP(g_group_counters, run_counter_test)
+  `CRS_TB_TEST_GROUP(g_group_corners, run_corner_test)
+  `CRS_TB_TEST_GROUP(g_group_infra, run_infra_test)
+  `undef CRS_TB_TEST_GROUP
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
