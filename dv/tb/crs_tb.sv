@@ -8,10 +8,6 @@ module crs_tb;
   typedef byte unsigned bytes_t[$];
 
   localparam int LATENCY_TARGET = 96;
-  localparam int PORT_A = 0;
-  localparam int PORT_B = 1;
-  localparam int PORT_INTER = 2;
-  localparam int PORT_HOST = 3;
   localparam int PACE_LINE = 0;
   localparam int PACE_FULL = 1;
   localparam int READY_LINE = 0;
@@ -21,10 +17,7 @@ module crs_tb;
   localparam int CLOCK_NS = 3;
 
   // ADDRESSES
-  localparam bit [47:0] OWN_MAC = 48'h02_11_22_33_44_55;
-  localparam bit [2:0] NET_ID = 3'd5;
   localparam bit [47:0] MCAST = 48'h01_00_5E_00_00_10;
-  localparam bit [47:0] BCAST = 48'hFF_FF_FF_FF_FF_FF;
   localparam bit [47:0] SUP_DA = 48'h01_15_4E_00_01_00;
 
   `include "crs_tb_harness.svh"

@@ -1,3 +1,12 @@
+// PORTS AND ADDRESSES
+localparam int PORT_A = 0;
+localparam int PORT_B = 1;
+localparam int PORT_INTER = 2;
+localparam int PORT_HOST = 3;
+localparam bit [47:0] OWN_MAC = 48'h02_11_22_33_44_55;
+localparam bit [2:0] NET_ID = 3'd5;
+localparam bit [47:0] BCAST = 48'hFF_FF_FF_FF_FF_FF;
+
 // CLOCK AND RESET
 logic   clk;
 logic   rst_n;

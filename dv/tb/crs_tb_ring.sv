@@ -13,18 +13,11 @@ module crs_tb_ring;
   /* verilator lint_off WIDTHTRUNC */
 
   localparam int NODES = 64;
-  localparam int PORT_A = 0;
-  localparam int PORT_B = 1;
-  localparam int PORT_INTER = 2;
-  localparam int PORT_HOST = 3;
   localparam int READY_LINE = 0;
   localparam int QUIET_CYCLES = 3000;
 
   // ADDRESSES
-  localparam bit [47:0] OWN_MAC = 48'h02_11_22_33_44_55;
-  localparam bit [2:0] NET_ID = 3'd5;
   localparam bit [47:0] MCAST = 48'h01_0C_CD_01_00_01;
-  localparam bit [47:0] BCAST = 48'hFF_FF_FF_FF_FF_FF;
   localparam bit [47:0] UNKNOWN = 48'h0E_00_00_00_00_01;
   localparam bit [15:0] ETYPE_TEST = 16'h88B5;
   localparam bit [15:0] ETYPE_IPV4 = 16'h0800;
