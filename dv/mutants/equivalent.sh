@@ -21,18 +21,7 @@ rm -rf "$dir"
 mkdir -p "$dir"
 cp rtl/crs_defs.vh rtl/*.v rtl/macros/ICGx1_ASAP7_75t_R.v "$configs"/* "$dir/"
 cp "$file" "$dir/gold.v"
-if ! OLD=$old NEW=$new awk -v number="$line" '
-  { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0; trimmed[NR] = text }
-  END {
-    target = 0
-    if (trimmed[number] == ENVIRON["OLD"]) target = number
-    else for (i = 1; i <= NR; i++) if (trimmed[i] == ENVIRON["OLD"]) { hits++; target = i }
-    if (target == 0 || hits > 1) exit 3
-    for (i = 1; i <= NR; i++) {
-      if (i == target) { match(lines[i], /^[ \t]*/); print substr(lines[i], 1, RLENGTH) ENVIRON["NEW"] }
-      else print lines[i]
-    }
-  }' "$file" >"$dir/gate.v"; then
+if ! dv/mutants/apply.sh "$file" "$line" "$old" "$new" >"$dir/gate.v"; then
   echo "FAIL line gone from $file"
   exit 1
 fi

@@ -25,19 +25,7 @@ run_one() {
   ln -s "$root/dv" "$dir/dv"
 
   # APPLY
-  # The line is found by number, or by its text if it has moved since the draw.
-  if ! OLD=$old NEW=$new awk -v number="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0; trimmed[NR] = text }
-    END {
-      target = 0
-      if (trimmed[number] == ENVIRON["OLD"]) target = number
-      else for (i = 1; i <= NR; i++) if (trimmed[i] == ENVIRON["OLD"]) { hits++; target = i }
-      if (target == 0 || hits > 1) exit 3
-      for (i = 1; i <= NR; i++) {
-        if (i == target) { match(lines[i], /^[ \t]*/); print substr(lines[i], 1, RLENGTH) ENVIRON["NEW"] }
-        else print lines[i]
-      }
-    }' "$file" >"$dir/$file.new"; then
+  if ! dv/mutants/apply.sh "$file" "$line" "$old" "$new" >"$dir/$file.new"; then
     echo "ERROR line gone from $file, the row must leave the table" >"$dir/result"
     return
   fi

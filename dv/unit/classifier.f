@@ -1,1 +1,2 @@
++incdir+dv/unit
 dv/unit/classifier/crs_classifier_tb.sv

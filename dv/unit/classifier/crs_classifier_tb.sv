@@ -97,32 +97,7 @@ module crs_classifier_tb;
       .police_ok         (police_ok)
   );
 
-  // CLOCK
-  longint cycle;
-  bit     running = 1'b1;
-
-  // The clock stops at the verdict so that the verdict stays the last line of the log.
-  initial begin
-    clk = 1'b0;
-    while (running) #5 clk = ~clk;
-  end
-  always @(posedge clk) cycle <= cycle + 1;
-
-  string test_name;
-  int    seed;
-  bit    failed;
-
-  task automatic fail(string reason);
-    if (failed) return;
-    failed = 1;
-    $display("cycle %0d: %s", cycle, reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    running = 1'b0;
-  endtask
-
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog after %0d cycles", WATCHDOG_CYCLES));
-  end
+  `include "crs_unit_control.svh"
 
   // BUCKET MODEL
   // Levels in 2^-16 bytes. Policer r refills in every cycle t with t mod 32 = r,

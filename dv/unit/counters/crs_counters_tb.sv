@@ -110,31 +110,7 @@ module crs_counters_tb;
       .irq               (irq)
   );
 
-  // CLOCK AND TEST CONTROL
-  bit     running = 1'b1;
-  longint cycle;
-  string  test_name;
-  int     seed;
-  bit     failed;
-
-  initial begin
-    clk = 1'b0;
-    while (running) #5 clk = ~clk;
-  end
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(string reason);
-    if (failed) return;
-    failed = 1;
-    $display("cycle %0d: %s", cycle, reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    running = 1'b0;
-  endtask
-
-  always @(posedge clk) begin
-    if (cycle > WATCHDOG_CYCLES) fail($sformatf("watchdog after %0d cycles", WATCHDOG_CYCLES));
-  end
+  `include "crs_unit_control.svh"
 
   // COUNTER LIST
   // The counters that the specification lists, and the register word of each model word.

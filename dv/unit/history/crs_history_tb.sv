@@ -45,44 +45,6 @@ module crs_history_tb;
   logic [                 15:0] req_seq;
   logic [       `CRS_DIR_W-1:0] req_dirs;
 
-  wire                          full_init_done;
-  wire                          full_rsp_valid;
-  wire  [       `CRS_DIR_W-1:0] full_rsp_dup;
-  wire                          full_rsp_behind;
-  wire                          full_ev_behind;
-  wire                          full_ev_stash_ovf;
-  wire                          full_ev_twin_loss;
-
-  wire                          small_init_done;
-  wire                          small_rsp_valid;
-  wire  [       `CRS_DIR_W-1:0] small_rsp_dup;
-  wire                          small_rsp_behind;
-  wire                          small_ev_behind;
-  wire                          small_ev_stash_ovf;
-  wire                          small_ev_twin_loss;
-  wire  [`CRS_STASH_FILL_W-1:0] small_stash_fill;
-  wire  [`CRS_STASH_FILL_W-1:0] full_stash_fill;
-
-  // Plain copies see every op but never a relocation slot, so they show what the same stimulus
-  // does without relocation.
-  logic                         plain_req_valid;
-  wire                          full_plain_init_done;
-  wire                          full_plain_rsp_valid;
-  wire  [       `CRS_DIR_W-1:0] full_plain_rsp_dup;
-  wire                          full_plain_rsp_behind;
-  wire                          full_plain_ev_behind;
-  wire                          full_plain_ev_stash_ovf;
-  wire                          full_plain_ev_twin_loss;
-  wire  [`CRS_STASH_FILL_W-1:0] full_plain_stash_fill;
-  wire                          small_plain_init_done;
-  wire                          small_plain_rsp_valid;
-  wire  [       `CRS_DIR_W-1:0] small_plain_rsp_dup;
-  wire                          small_plain_rsp_behind;
-  wire                          small_plain_ev_behind;
-  wire                          small_plain_ev_stash_ovf;
-  wire                          small_plain_ev_twin_loss;
-  wire  [`CRS_STASH_FILL_W-1:0] small_plain_stash_fill;
-
   bit                           use_small;
   logic                         rsp_valid;
   logic [       `CRS_DIR_W-1:0] rsp_dup;
@@ -97,139 +59,62 @@ module crs_history_tb;
   logic                         plain_ev_stash_ovf;
   logic [`CRS_STASH_FILL_W-1:0] plain_stash_fill;
 
+  // HISTORY COPIES
+  // Each copy drives nets named after itself, so u_full drives full_rsp_valid and so on.
+  `define CRS_HISTORY_COPY(name, rows, row_w, valid) \
+  wire                          name``_init_done; \
+  wire                          name``_rsp_valid; \
+  wire  [       `CRS_DIR_W-1:0] name``_rsp_dup; \
+  wire                          name``_rsp_behind; \
+  wire                          name``_ev_behind; \
+  wire                          name``_ev_stash_ovf; \
+  wire                          name``_ev_twin_loss; \
+  wire  [`CRS_STASH_FILL_W-1:0] name``_stash_fill; \
+  crs_history #( \
+      .ROWS (rows), \
+      .ROW_W(row_w), \
+      .STASH(STASH) \
+  ) u_``name ( \
+      .clk            (clk), \
+      .rst_n          (rst_n), \
+      .tick           (tick), \
+      .cfg_hist_forget(cfg_hist_forget), \
+      .init_done      (name``_init_done), \
+      .req_valid      (valid), \
+      .req_kind       (req_kind), \
+      .req_port       (req_port), \
+      .req_mac        (req_mac), \
+      .req_seq        (req_seq), \
+      .req_dirs       (req_dirs), \
+      .req_read       (1'b0), \
+      .req_slot       ('0), \
+      .rsp_valid      (name``_rsp_valid), \
+      .rsp_dup        (name``_rsp_dup), \
+      .rsp_behind     (name``_rsp_behind), \
+      .ev_behind      (name``_ev_behind), \
+      .ev_stash_ovf   (name``_ev_stash_ovf), \
+      .ev_twin_loss   (name``_ev_twin_loss), \
+      .stash_fill     (name``_stash_fill), \
+      .read_valid     (), \
+      .read_live      (), \
+      .read_mac       (), \
+      .read_base      (), \
+      .read_age       (), \
+      .read_maps      () \
+  );
+
+  `CRS_HISTORY_COPY(full, 256, 8, req_valid)
+  `CRS_HISTORY_COPY(small, SMALL_ROWS, SMALL_ROW_W, req_valid)
+
+  // Plain copies see every op but never a relocation slot, so they show what the same stimulus
+  // does without relocation.
+  logic plain_req_valid;
+
   assign plain_req_valid = req_valid && req_kind != `CRS_HOPK_NONE;
 
-  crs_history #(
-      .ROWS (256),
-      .ROW_W(8),
-      .STASH(STASH)
-  ) u_full (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tick           (tick),
-      .cfg_hist_forget(cfg_hist_forget),
-      .init_done      (full_init_done),
-      .req_valid      (req_valid),
-      .req_kind       (req_kind),
-      .req_port       (req_port),
-      .req_mac        (req_mac),
-      .req_seq        (req_seq),
-      .req_dirs       (req_dirs),
-      .req_read       (1'b0),
-      .req_slot       ('0),
-      .rsp_valid      (full_rsp_valid),
-      .rsp_dup        (full_rsp_dup),
-      .rsp_behind     (full_rsp_behind),
-      .ev_behind      (full_ev_behind),
-      .ev_stash_ovf   (full_ev_stash_ovf),
-      .ev_twin_loss   (full_ev_twin_loss),
-      .stash_fill     (full_stash_fill),
-      .read_valid     (),
-      .read_live      (),
-      .read_mac       (),
-      .read_base      (),
-      .read_age       (),
-      .read_maps      ()
-  );
-
-  crs_history #(
-      .ROWS (SMALL_ROWS),
-      .ROW_W(SMALL_ROW_W),
-      .STASH(STASH)
-  ) u_small (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tick           (tick),
-      .cfg_hist_forget(cfg_hist_forget),
-      .init_done      (small_init_done),
-      .req_valid      (req_valid),
-      .req_kind       (req_kind),
-      .req_port       (req_port),
-      .req_mac        (req_mac),
-      .req_seq        (req_seq),
-      .req_dirs       (req_dirs),
-      .req_read       (1'b0),
-      .req_slot       ('0),
-      .rsp_valid      (small_rsp_valid),
-      .rsp_dup        (small_rsp_dup),
-      .rsp_behind     (small_rsp_behind),
-      .ev_behind      (small_ev_behind),
-      .ev_stash_ovf   (small_ev_stash_ovf),
-      .ev_twin_loss   (small_ev_twin_loss),
-      .stash_fill     (small_stash_fill),
-      .read_valid     (),
-      .read_live      (),
-      .read_mac       (),
-      .read_base      (),
-      .read_age       (),
-      .read_maps      ()
-  );
-
-  crs_history #(
-      .ROWS (256),
-      .ROW_W(8),
-      .STASH(STASH)
-  ) u_full_plain (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tick           (tick),
-      .cfg_hist_forget(cfg_hist_forget),
-      .init_done      (full_plain_init_done),
-      .req_valid      (plain_req_valid),
-      .req_kind       (req_kind),
-      .req_port       (req_port),
-      .req_mac        (req_mac),
-      .req_seq        (req_seq),
-      .req_dirs       (req_dirs),
-      .req_read       (1'b0),
-      .req_slot       ('0),
-      .rsp_valid      (full_plain_rsp_valid),
-      .rsp_dup        (full_plain_rsp_dup),
-      .rsp_behind     (full_plain_rsp_behind),
-      .ev_behind      (full_plain_ev_behind),
-      .ev_stash_ovf   (full_plain_ev_stash_ovf),
-      .ev_twin_loss   (full_plain_ev_twin_loss),
-      .stash_fill     (full_plain_stash_fill),
-      .read_valid     (),
-      .read_live      (),
-      .read_mac       (),
-      .read_base      (),
-      .read_age       (),
-      .read_maps      ()
-  );
-
-  crs_history #(
-      .ROWS (SMALL_ROWS),
-      .ROW_W(SMALL_ROW_W),
-      .STASH(STASH)
-  ) u_small_plain (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .tick           (tick),
-      .cfg_hist_forget(cfg_hist_forget),
-      .init_done      (small_plain_init_done),
-      .req_valid      (plain_req_valid),
-      .req_kind       (req_kind),
-      .req_port       (req_port),
-      .req_mac        (req_mac),
-      .req_seq        (req_seq),
-      .req_dirs       (req_dirs),
-      .req_read       (1'b0),
-      .req_slot       ('0),
-      .rsp_valid      (small_plain_rsp_valid),
-      .rsp_dup        (small_plain_rsp_dup),
-      .rsp_behind     (small_plain_rsp_behind),
-      .ev_behind      (small_plain_ev_behind),
-      .ev_stash_ovf   (small_plain_ev_stash_ovf),
-      .ev_twin_loss   (small_plain_ev_twin_loss),
-      .stash_fill     (small_plain_stash_fill),
-      .read_valid     (),
-      .read_live      (),
-      .read_mac       (),
-      .read_base      (),
-      .read_age       (),
-      .read_maps      ()
-  );
+  `CRS_HISTORY_COPY(full_plain, 256, 8, plain_req_valid)
+  `CRS_HISTORY_COPY(small_plain, SMALL_ROWS, SMALL_ROW_W, plain_req_valid)
+  `undef CRS_HISTORY_COPY
 
   always_comb begin
     rsp_valid          = use_small ? small_rsp_valid : full_rsp_valid;
@@ -246,36 +131,11 @@ module crs_history_tb;
     plain_stash_fill   = use_small ? small_plain_stash_fill : full_plain_stash_fill;
   end
 
-  // CLOCK AND CYCLE COUNT
-  longint cycle;
+  `include "crs_unit_control.svh"
+
   longint ticks;
-  bit     running = 1'b1;
-
-  // The clock stops at the verdict so that the verdict stays the last line of the log.
-  initial begin
-    clk = 1'b0;
-    while (running) #5 clk = ~clk;
-  end
-  always @(posedge clk) cycle <= cycle + 1;
-
-  string test_name;
-  string base_name;  // test name without the _reloc suffix
-  int    seed;
-  bit    failed;
-  bit    trace;
-
-  task automatic fail(string reason);
-    if (failed) return;
-    failed = 1;
-    $display("cycle %0d: %s", cycle, reason);
-    $display("TEST FAILED %s: %s", test_name, reason);
-    running = 1'b0;
-  endtask
-
-  longint watchdog_cycles;
-  always @(posedge clk) begin
-    if (cycle > watchdog_cycles) fail($sformatf("watchdog after %0d cycles", watchdog_cycles));
-  end
+  string  base_name;  // test name without the _reloc suffix
+  bit     trace;
 
   // WINDOW MODEL
   typedef struct packed {
