@@ -5,7 +5,8 @@
 # for a mutant that only reachability hides. gold_module.v and gate_module.v hold the two sides with
 # gold_ and gate_ before the module name, for a miter that instantiates both and reads their registers.
 # shell.v holds the mutated module's ports with no body, for a proof of the logic around it that takes
-# the module's outputs as free values.
+# the module's outputs as free values. macro_shells.v holds every RAM macro of rtl/macros as a black
+# box with the macro's own ports.
 set -u
 id=$1
 table=dv/mutants/mutants.tsv
@@ -20,18 +21,7 @@ rm -rf "$dir"
 mkdir -p "$dir"
 cp rtl/crs_defs.vh rtl/*.v rtl/macros/ICGx1_ASAP7_75t_R.v "$configs"/* "$dir/"
 cp "$file" "$dir/gold.v"
-if ! OLD=$old NEW=$new awk -v number="$line" '
-  { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); lines[NR] = $0; trimmed[NR] = text }
-  END {
-    target = 0
-    if (trimmed[number] == ENVIRON["OLD"]) target = number
-    else for (i = 1; i <= NR; i++) if (trimmed[i] == ENVIRON["OLD"]) { hits++; target = i }
-    if (target == 0 || hits > 1) exit 3
-    for (i = 1; i <= NR; i++) {
-      if (i == target) { match(lines[i], /^[ \t]*/); print substr(lines[i], 1, RLENGTH) ENVIRON["NEW"] }
-      else print lines[i]
-    }
-  }' "$file" >"$dir/gate.v"; then
+if ! dv/mutants/apply.sh "$file" "$line" "$old" "$new" >"$dir/gate.v"; then
   echo "FAIL line gone from $file"
   exit 1
 fi
@@ -39,6 +29,11 @@ fi
 sed -E 's/^module ([A-Za-z0-9_]+)/module gold_\1/' "$dir/gold.v" >"$dir/gold_module.v"
 sed -E 's/^module ([A-Za-z0-9_]+)/module gate_\1/' "$dir/gate.v" >"$dir/gate_module.v"
 { grep '^`include' "$dir/gold.v"; sed -n '/^module /,/^);/p' "$dir/gold.v"; echo endmodule; } >"$dir/shell.v"
+for macro in rtl/macros/fakeram7_*.v; do
+  echo '(* blackbox *)'
+  sed -n '/^module /,/^);/p' "$macro" | sed -E 's/output reg  /output wire /'
+  echo endmodule
+done >"$dir/macro_shells.v"
 
 failed=0
 for config in "$dir"/*.eqy "$dir"/*.sby; do
