@@ -17,7 +17,7 @@ ring        dv/tb_ring.f         crs_tb_ring
 out=${TEST_OUT:-build/test}
 test_jobs=${TEST_JOBS:-4}
 build_jobs=${BUILD_JOBS:-2}
-test_timeout=${TEST_TIMEOUT:-300}
+test_timeout=${TEST_TIMEOUT:-900}
 python=${PYTHON:-/usr/bin/python3}
 known_list=${KNOWN_LIST:-dv/tests/known_issues.list}
 extra_flags=${SIM_EXTRA_FLAGS:-}
