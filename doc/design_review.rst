@@ -276,6 +276,18 @@ the init walk) without finding a fault.
      - A stash entry is offered only once the order was taken while it was valid, one cycle after
        its place is filled.
      - ``dv/mutants/equivalent.sh m50``, every history test
+   * - Mutant m44, a write that keeps the previous walk's mark, survived ``lookup walk_marks`` and
+       ``walk_race`` and was believed to change only the walk's timing. A proxy that a relocation
+       swaps into the stash while one walk runs, and moves back after it ends, would then carry the
+       old mark into the next walk, which has the same parity and leaves the proxy out of its
+       supervision round.
+     - test gap
+     - The gold design clears the mark on every such write. Unit and top tests now swap a marked
+       proxy through the stash and back and check every round, and checker assertions require
+       every written mark to name the latest walk. The specification states that a refresh or a
+       move between table slots does not excuse a proxy from a round.
+     - ``lookup walk_swap``, ``top sup_walk_swap``, ``a_post_mark`` and ``a_stash_mark`` in the
+       hashed table checker
 
 Review of the counter RAM, walk marks, history ages, frame choice and clock gates
 ---------------------------------------------------------------------------------

@@ -57,9 +57,9 @@ The interface is specified in [doc/interface.rst](doc/interface.rst). The microa
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, the include file `crs_defs.vh`, the file lists `crs_redbox.f` (synthesis) and `sim_models.f` (our own simulation models of the ASAP7 fakeram macros and of the ICGx1 clock gate cell in `rtl/macros/`), lint waivers |
-| `dv/` | testbenches, BFMs, reference model, bound checkers and cover points, test lists, scapy cases in `dv/tests/cases/`, mutation scripts and table, gate-level bench in `dv/gates/` |
+| `dv/` | testbenches, BFMs, reference model, bound checkers and cover points, test lists, scapy cases in `dv/tests/cases/`, mutation scripts and table, gate-level benches in `dv/gates/` |
 | `model/` | Murphi models of duplicate discard and of the history pipeline |
-| `formal/` | SymbiYosys proof of the history pipeline |
+| `formal/` | SymbiYosys proof of the history pipeline and checks of the op issue waits |
 | `syn/` | flow configuration and constraints |
 | `sw/` | C register header |
 | `doc/` | specification, microarchitecture and design review |
@@ -77,17 +77,16 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make test` | builds every bench once with line and cover-point coverage and runs every line of `dv/tests/*.list` with assertions on, from random initial state, and checks every output pcap with tshark | yes |
 | `make coverage` | merges the coverage data that `make test` left, and fails on a file of `rtl/` under 90% of its lines or branches, an exclusion in `dv/tests/coverage_exclusions.txt` without a reason, a listed test without data, or an unhit cover point of the test plan | yes |
 | `make mutants` | runs the mutants of `dv/mutants/mutants.tsv` against their tests | yes |
-| `make formal` | SymbiYosys proof of the history pipeline at small sizes, with a time-out of 420 s per task | yes |
+| `make formal` | SymbiYosys proof of the history pipeline at small sizes, with a time-out of 420 s per task, and bounded checks of the header and supervision op issue waits | yes |
 | `make model` | Murphi models through rumur | no |
 | `make synth` | ASAP7 synthesis with the slang frontend and OpenSTA at the slow corner | no |
 | `make pnr` | the stock OpenROAD flow through routing, unit by unit with `TOP=` and `RTL_LIST=` | no |
-| `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue) against its RTL in Icarus, from X, under random traffic | no |
+| `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue, ingress) against its RTL in Icarus, from X, under random traffic | no |
+| `make gates-top` | the synthesized full netlist from X in Icarus, then top-bench tests on it in Verilator without the bound checkers | no |
 
 CI prints one line per check and ends with `N passed, N failed`. On an 8-core machine, with a full
-synthesis running beside it, the last whole run took 41 minutes and ended with 255 passed, 1 failed:
-`make coverage` failed because the clock gate wrapper had no coverage data and a new cover point
-was missing from the test plan. Both were fixed after that run, and `make coverage` then passed on
-the same data; the whole run was not repeated. Test logs are in
+synthesis and two layouts running beside it, the last whole run took 48 minutes and ended with 275
+passed, 0 failed. Test logs are in
 `build/test/<bench>_<test>_<seed>/`, and tests listed in `dv/tests/known_issues.list` run without
 failing CI.
 
@@ -112,19 +111,23 @@ Other figures, with the target that measured each:
 | minimum frames at line rate on all four ports, no output oversubscribed (A to B, B to A, interlink to host, host to interlink) | no drop, every frame delivered, every output busy 0.2679 of 58,240 cycles with `tvalid`, 0.375 on the wire (3 in 8) | `make test` (`line_rate_pairs`) |
 | the same with twins of every ring frame on both ring ports | no drop, every frame delivered once, ring outputs 0.1339 (each carries half its input's frames), interlink and host 0.2679 | `make test` (`line_rate_twins`) |
 | minimum frames at line rate on all four ports, three outputs oversubscribed | every drop counted as `DROP_NORMAL` at the oversubscribed outputs (372, 372, 354 and 0 at A, B, interlink and host) | `make test` (`line_rate_all`) |
-| express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,421, 1,297 and 1,441 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
-| express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,015, 2,535 and 3,051 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency`) |
-| strict priority at a busy host output, express and normal frames from every input | 61 express frames, 60 of them behind a frame on the wire (longest wait 1,215 cycles), no normal frame chosen while an express frame was queued | `make test` (`express_priority`) |
-| event and rule counters with every event line pulsing each cycle and back-to-back register reads | longest wait of a counter word between merges 476 cycles, against the 480 that size its pending count | `make test` (`counters stress`) |
-| 768 sources on a 64-node ring, 1% loss and 1% FCS corruption on the block's links | no frame delivered or forwarded twice, none lost, history stash high-water 7 of 8, no stash overwrite | `make test` (`ring_768`) |
+| express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,630, 1,490 and 1,486 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
+| express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,236, 3,094 and 2,693 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency`) |
+| strict priority at a busy host output, express and normal frames from every input | 52 express frames, 51 of them behind a frame on the wire (longest wait 1,024 cycles), no normal frame chosen while an express frame was queued | `make test` (`express_priority`) |
+| strict priority at every output, every output offered three times its rate | 45, 50, 49 and 60 choices at A, B, interlink and host in which an express frame was surely queued, each of them express; 2 to 5 open choices per output | `make test` (`express_priority_all` seed 1) |
+| event and rule counters with every event line pulsing each cycle and back-to-back register reads | longest wait of a counter word between merges 477 cycles, against the 480 that size its pending count | `make test` (`counters stress`) |
+| 768 sources on a 64-node ring, 1% loss and 1% FCS corruption on the block's links | no frame delivered or forwarded twice, none lost, history stash high-water 8 of 8, no stash overwrite | `make test` (`ring_768`) |
 | time from reset to `tready` and `STATUS.init_done` | 258 and 261 cycles | `make test` (`reset_sources_active`) |
-| full design synthesis, ASAP7 slow corner, 3.0 ns | 295,742 cells, 92,927 µm² with 49 fakeram7 macros and 151 clock gates, worst setup slack +1,091.5 ps (node table row register into a stash row), worst hold slack with ideal clocks -8.1 ps (editor output flops to the output ports, which are timed against the neighbours' 50 ps clock latency) and -2.2 ps (queue flops into the page-link macros), both left to the clock tree and hold repair of layout | `make synth` |
-| editor layout, with the ports timed against the ideal clock | routed, 0 DRC violations, setup +965.9 ps, hold +1.2 ps | `make pnr TOP=crs_egress_editor` |
-| editor netlist from X, the editor before the frame hand-off change | every control output known from the first cycle after reset, and 75,651 beats equal to the RTL's | `make gates TOP=crs_egress_editor` |
+| full design synthesis, ASAP7 slow corner, 3.0 ns | 296,198 cells, 92,861 µm² with 49 fakeram7 macros and 151 clock gates, worst setup slack +1,064.1 ps (ring A `tvalid` into the ingress's end records), worst hold slack with ideal clocks -8.1 ps (output flops such as `irq` and the editors' to the output ports, which are timed against the neighbours' 50 ps clock latency) and -2.2 ps (queue flops into the page-link macros), both left to the clock tree and hold repair of layout | `make synth` |
+| editor layout | routed, 0 DRC violations, setup +939.2 ps, hold +0.5 ps, no hold buffer | `make pnr TOP=crs_egress_editor` |
+| editor netlist from X | every control output known from the first cycle after reset, and 75,344 beats from 400 frames equal to the RTL's | `make gates TOP=crs_egress_editor` |
+| ingress layout | routed, 0 DRC violations, setup +958.3 ps, hold +0.2 ps | `make pnr TOP=crs_ingress` |
 | crossbar layout | routed, 0 DRC violations, setup +1,732.0 ps, hold +23.4 ps, no hold buffer | `make pnr TOP=crs_xbar` |
 | crossbar netlist from X | every control output known from the first cycle after reset, and 89,761 words over 40,000 cycles with a reset in mid-traffic equal to the RTL's | `make gates TOP=crs_xbar` |
+| synthesized full netlist from X | every control output known from the first cycle after each of two resets, the reset marker first on every output, register reads at their reset values, 9,633 beats | `make gates-top` (Icarus step) |
 | history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 13 from any consistent table of 2 ways x 2 rows with a 2-entry stash; stash hit and relocation reached at step 6, insert at step 8, overflow at step 9, an answer after relocation at step 13; 21 to 100 s on 2 cores | `make formal` |
-| line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,827 of 2,840) and 99.3% of branches (1,387 of 1,397) in all, every cover point of the test plan hit | `make coverage` |
+| op issue waits | a header op issues within 38 cycles of byte 23 (bounded, depth 50) and a supervision op within 64 cycles of leaving its queue (bounded, depth 68), on the lookup arbiter and the supervision op merge with the ingress op queues modelled | `make formal` |
+| line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,829 of 2,842) and 99.3% of branches (1,387 of 1,397) in all, every cover point of the test plan hit | `make coverage` |
 | Murphi models | duplicate discard, 1,017,711 states, and history pipeline, 844,604 states, no error | `make model` |
 
 Each unit was also synthesized on its own with `make synth TOP=<unit> RTL_LIST=rtl/crs_redbox.f`,
@@ -141,7 +144,7 @@ full design.
 | `crs_egress_queue` | 10,228 | 4 | 40,912 | +1,015.0 ps | `make synth TOP=crs_egress_queue` |
 | `crs_egress_editor` | 1,443 | 4 | 5,772 | +1,597.7 ps | `make synth TOP=crs_egress_editor` |
 | `crs_csr` | 23,295 | 1 | 23,295 | +1,635.4 ps | `make synth TOP=crs_csr` |
-| full design | | | 295,742 | +1,091.5 ps | `make synth` |
+| full design | | | 296,198 | +1,064.1 ps | `make synth` |
 
 The lookup engine holds about half of the design (195,413 cells before its storage was reworked).
 With `make synth TOP=<module> RTL_LIST=rtl/crs_redbox.f`, the classifier (`crs_classifier`) is
@@ -161,19 +164,23 @@ its cells, `make synth TOP=crs_csr_counters`).
 Each line is a feature not built yet, a missed target or a weakness, with its reason.
 
 - Interlink frames of an unknown length toward the ring, and every host frame, are held until complete and miss the 96-cycle target by design (figures above).
-- The lookup engine is still the largest unit (unit table above). Rule and policer banks and the node and proxy stash rows sit behind clock gates, the proxy walk's marks live in the proxy RAM, and the counters moved to a RAM macro. What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
-- The clock gates of the classifier and policer banks were not part of the independent review of this release's architecture changes, and no unit with clock gates has been laid out, so their clock tree, skew and hold are not checked. Verilator's concurrent assertions see a gated register's value after its clock edge, so the checkers' hold assertions on gated banks sample on the falling edge.
-- `make pnr` runs unit by unit, because the full design is too large for a layout here. The crossbar and the editor are routed; the editor's last layout used the constraints before the ports were timed against the neighbours' 50 ps clock latency, and was only re-timed with them. The egress queue's layout gets through clock tree synthesis at 25% utilization, but its routing has not finished, and its register clock tree, 290 to 440 ps deep, costs about 1,600 hold buffers against the 50 ps latency. The ingress has not been routed, and the synthesized full netlist has not run a top-level test. `make gates` needs each unit's routed netlist.
-- The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved, and no property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
-- Node and proxy ages are 16 bits, so a stale entry that the sweep did not reach for 65,536 ticks would read as live again. `top hist_age_wrap` shows the sweep removing such entries on a quiet design, and nothing bounds the node and proxy sweeps under load. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
-- Mutants m44 and m50 survive without a test or a proof. m44 (`crs_hash_table.v`, a walk mark kept on a rewrite) changes only the walk's timing, which the specification does not fix. m50 (`crs_history.v`, the tick count's reset value) is believed equivalent, because every use of the count is a difference of two stamps, but the relational proof has not been written. Mutant m37 (policer refill order) is killed only by a checker assertion on the design's own order, while the specification leaves the refill phase free.
-- The supervision receiver's op queue cannot fill while ring inputs stay at line rate, by the argument in the microarchitecture notes. Two assertions check the 64- and 160-cycle waits that argument gives, and nothing proves it formally.
-- The supervision round checks loosen under traffic. A round settles only after output A has been idle for 200 cycles, so under constant traffic the sequence tolerances keep widening, and `sup_walk_epoch` runs its rounds 64 ticks apart for that reason. A proxy that changes within 600 cycles and two ticks of a round may or may not be in it, because the model forgets an aged proxy a few hundred cycles after the design does. The tests `sup_proxy_relearn` and `sup_rx_busy` also passed on the design before the proxy walk and receiver fixes, so they may not reach those cases; the unit tests `lookup walk_relearn` and `supervision sender_registers` fail on the old design.
+- The lookup engine is still the largest unit (unit table above). What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
+- The port constraints do not add up across a unit boundary. Maximum input and output delays are 900 ps each, 1,800 ps of a 2,950 ps cycle, so two units laid out one at a time can each pass while a path that crosses between them with logic on both sides is up to 1,150 ps over the cycle; only the full-design `make synth` times such paths, with ideal clocks. One 50 ps neighbour latency also makes input setup optimistic and the output hold check empty for units whose own clock tree is deeper (the egress queue's is 290 to 440 ps), and the minimum input delay assumes 50 ps more hold than the minimum output delay makes a sender keep. A contract in which the budgets add up (inputs at 1,500 ps including a 50 to 500 ps neighbour latency, outputs settled by 1,500 ps, outputs held to 200 ps) was tried with `make synth TOP=<unit>`: it fails setup on the three paths that run from an input straight to an output, the classifier and policer read-back (`rd_index` to `rd_action`, -432.6 ps, and to `rd_level_p`, -522.6 ps) and the lookup arbiter (`op_valid` to `op_ready`, -730.4 ps). Those paths need a register or budgets of their own before the contract can replace the present one.
+- The timing scripts treat `rst_n` as a false path, which also removes the checks from `rst_n` to the enables of the 151 clock gates. Timed separately, they pass with margin (policer +1,574.7 ps setup and +193.4 ps hold).
+- `make pnr` runs unit by unit, because the full design is too large for a layout here. The crossbar, the editor and the ingress are routed. The egress queue's layout gets through clock tree synthesis at 25% utilization, but its routing has not finished, and its register clock tree, 290 to 440 ps deep, costs about 1,600 hold buffers against the 50 ps neighbour latency. No unit with clock gates is routed: the policer's layout placed its 64 gates at 174 ps of clock latency and its registers near 300 ps and needed 491 hold buffers after clock tree synthesis, but its routing did not finish. `make gates` needs each unit's routed netlist.
+- The synthesized full netlist has not run a top-level test. `make gates-top` runs it from X in Icarus (every control output known after two resets, the reset marker first on every output, register reads at their reset values), but Verilator had not finished reading the netlist into the top bench after 72 minutes with 3.2 GB. That Icarus check cannot compare the netlist with the RTL, because Icarus does not parse the RTL. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate.
+- The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved. At depth 14 the check fails on an unreachable start (a valid stash entry whose own valid field is 0); two more assumptions pass it but take 474 s, over the 420 s limit. No property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
+- The counter bounds of the specification rest on the header and end op issue waits (38 and 56 cycles) and on the supervision receiver's 160- and 64-cycle waits. `make formal` checks the header wait to depth 50 and the supervision issue wait to depth 68, on the lookup arbiter and the supervision op merge with the ingress op queues modelled (`formal/issue/crs_issue.sby`). The end op wait is undecided within the time of `make formal` and the 160-cycle queue wait is asserted in simulation only (`a_eof_issue`, `a_queue_wait`). The checks assume admission results within 16 cycles of a header op's issue and write-buffer room that returns within 8 cycles, neither of which is proved, and under them an end op can wait 53 of its 56 cycles. No wait is proved unbounded.
+- Node and proxy ages are 16 bits, so a stale entry that its sweep did not remove within 65,536 ticks less the forget time would read as live again. The node and proxy sweeps have no guaranteed read slot. `a_sweep_progress` asserts progress once lookups, walks and relocation moves have left the read port for 32 cycles, and under load the pass length rests on the op rate the ports can make. It was measured, not bounded, with a probe that is not part of the tests (at most 268 cycles in `ring ring_768` and 1,110 cycles in `lookup dense`), against the pass of under 8,192 cycles at line-rate load that the specification's age rule needs. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
+- Mutant m37 (policer refill order) is killed only by a checker assertion on the design's own order, while the specification leaves the refill phase free. m02 and m04 stay waived.
+- `top sup_walk_swap` relies on forty holder proxies keeping the walk below a colliding set while four interlink frames pass. It checks that both swaps through the stash happened, not that the first came before the walk reached the set's rows.
+- The supervision round checks loosen under traffic. A round settles only after output A has been idle for 200 cycles, so under constant traffic the sequence tolerances keep widening, and `sup_walk_epoch` runs its rounds 64 ticks apart for that reason. A proxy that changes within 600 cycles and two ticks of a round may or may not be in it, because the model forgets an aged proxy a few hundred cycles after the design does. The model takes round 0's proxy set when the reboot interval ends, so a test cannot predict the counters of proxies learned right after rounds start. Where a round's node frame was dropped, the check cannot tell which of the two rounds lost a proxy and credits either.
 - The reference model decides queue admission exactly only at an output whose `tready` a test holds low, because it does not see frames leave. Elsewhere a near-full queue leaves the outcome open, and only the drop counters are checked against the missing frames. Its admission also assumes that a held output's head frame gives back at most two pages, which the specification does not state. `police_overlap` sends policed frames from all four inputs at once; about a quarter of its checks cannot be called within the specification's windows, and their outcome is taken from the outputs and only counted.
-- Counter reads under traffic are bounded with the policer's windows (40 cycles after byte 23, 64 after the last byte), because the specification ties no other counter event to a port handshake. Reads of the output counters, `STASH_OVF`, `SUP_TX` and `SUP_RX` are checked only never to fall. The specification does not say when `RX_TRUNC` counts a frame over 1,536 bytes, or whether `RULE_BYTES` and the policer debit of a truncated frame take its full or its truncated length, and neither is tested. The counters' 480-cycle merge interval rests on the lookup issuing at most one op every other cycle and on the register read channel's pacing; both are asserted in simulation and not proved. A 32-bit wrap is driven in the counter bench for a byte counter only.
-- The express bound is loose (about 1,400 to 3,000 cycles measured against 23,284), so the express latency tests catch only gross starvation or a dropped express frame. `express_priority` checks the host output only, and since the queued-by times of 48 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
-- An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops more than before; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 83 cycles after a last beat (`egress priority` seed 2), past a MAC's gap. Minimum-size frames are not affected.
-- The history stash test fills one fully colliding set in strict age order, so it does not tell apart the two readings of which entry a full stash overwrites, which the specification leaves open.
-- A seed's stimulus depends on the design's timing. The input port model's `tlast` noise term is compiled by Verilator into a call of the test's `$urandom` generator on every idle cycle, even with noise off, and the output model's random `tready` draws from it every cycle. A design change can therefore move a random test onto another scenario, as the egress change did for `cls_random_police` seeds 1 and 2, which lost every policer drop; that test now keeps one empty policer in each round. Port models with generators of their own were written but not merged, because they change every random test's scenario and the whole suite has not been run with them.
+- Counter reads under traffic are checked against the specification's counter timing bounds, with `TX_FRAMES` and `TX_ERR` counted from the output beats and the queue drops checked at the end of `counters_load`. `NODE_REFUSED` takes the 256-cycle bound of supervision ops for data frames too, because the bench cannot tell them apart. `PRED_MISMATCH`, `SUP_TX` and `SUP_RX` reads are only checked never to fall, `DROP_HELD_ERR` is bounded only in `trunc_counts`, no test that reads counters under traffic sends supervision frames, and interrupt status is bounded in the counter bench only. The counters' 480-cycle merge interval rests on the lookup issuing at most one op every other cycle and on the register read channel's pacing; both are asserted in simulation and not proved. A 32-bit wrap is driven in the counter bench for a byte counter only.
+- The express bound is loose (figures above against 23,284 cycles), so the express latency tests catch only gross starvation or a dropped express frame. `express_priority_all` checks strict priority at every output, except the frame after an output's reset beat, and takes frames outside the model (supervision frames) as normal. Since the queued-by times of 48 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
+- An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops frames at its oversubscribed outputs beyond the oversubscription alone; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 83 cycles after a last beat (`egress priority` seed 2), past a MAC's gap. Minimum-size frames are not affected.
+- The model places history entries slot by slot only in `hist_stash_victim`, where relocation settles between frames. Elsewhere it counts a stash overwrite only within a set whose sources share all four rows, so an overflow across several sets is checked against the design only in `history stash_victim` and `hist_stash_victim`. Ties between entries of equal age are left free by the specification and not tested.
+- A seed fixes every value a test and its port models draw, but a test that waits for the design goes on at a cycle the design sets, so time-dependent results (policer refill in `cls_random_police`) can still move with latency; that test keeps one empty policer per round, on a rule with one field. `ring_768` reaches 8 of the stash's 8 entries under its present ring streams, with no overwrite and no margin, and needs up to about 470 s on a loaded machine (each test has 900 s).
 - Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
 - A stale node or proxy entry counts toward the 256 or 512 limit until the sweep removes it, at most one sweep pass later, as the specification states.
+- Repeated code left in the RTL: the lookup's pipeline stages 3 and 4 declare and copy the same register set (`crs_lookup.v`), the rule and policer staging blocks of `crs_csr.v` share their command decode, the node and proxy paths of `crs_lookup_tables.v` have the same shape, and the six fakeram7 models in `rtl/macros/` differ only in widths. The hold checks of gated banks in the classifier checker sample on the falling edge; a small Verilator case points to `$past` of a net from an unpacked-array port, not to the clock gate, as the reason the rising-edge form failed.
