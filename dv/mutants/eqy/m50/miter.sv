@@ -212,35 +212,34 @@ module history_miter (
   logic pipe_s6;
   logic pipe_s7;
 
+  // Stages 1 to 3 carry an op's request unchanged
+  `define CRS_FRONT_MATCH(n) \
+      (!u_gold.s``n``_valid_reg || \
+       ((u_gold.s``n``_kind_reg == u_gate.s``n``_kind_reg) && \
+        (u_gold.s``n``_port_reg == u_gate.s``n``_port_reg) && \
+        (u_gold.s``n``_mac_reg == u_gate.s``n``_mac_reg) && \
+        (u_gold.s``n``_rows_reg == u_gate.s``n``_rows_reg) && \
+        (u_gold.s``n``_place_reg == u_gate.s``n``_place_reg) && \
+        (u_gold.s``n``_index_reg == u_gate.s``n``_index_reg) && \
+        seq_related(u_gold.s``n``_seq_reg, u_gate.s``n``_seq_reg, u_gold.s``n``_kind_reg, \
+                    u_gold.s``n``_read_reg)))
+
+  // Stages 5 to 7 carry a write
+  `define CRS_WRITE_MATCH(n) \
+      (!u_gold.s``n``_write_reg || \
+       ((u_gold.s``n``_way_reg == u_gate.s``n``_way_reg) && \
+        (u_gold.s``n``_row_reg == u_gate.s``n``_row_reg) && \
+        same_entry(u_gold.s``n``_entry_reg, u_gate.s``n``_entry_reg) && \
+        (u_gold.s``n``_elapsed_reg == u_gate.s``n``_elapsed_reg)))
+
   always_comb begin
-    pipe_s1 = !u_gold.s1_valid_reg ||
-        ((u_gold.s1_kind_reg == u_gate.s1_kind_reg) &&
-         (u_gold.s1_port_reg == u_gate.s1_port_reg) &&
-         (u_gold.s1_mac_reg == u_gate.s1_mac_reg) &&
-         (u_gold.s1_rows_reg == u_gate.s1_rows_reg) &&
-         (u_gold.s1_place_reg == u_gate.s1_place_reg) &&
-         (u_gold.s1_index_reg == u_gate.s1_index_reg) &&
-         seq_related(u_gold.s1_seq_reg, u_gate.s1_seq_reg, u_gold.s1_kind_reg, u_gold.s1_read_reg));
+    pipe_s1 = `CRS_FRONT_MATCH(1);
 
-    pipe_s2 = !u_gold.s2_valid_reg ||
-        ((u_gold.s2_kind_reg == u_gate.s2_kind_reg) &&
-         (u_gold.s2_port_reg == u_gate.s2_port_reg) &&
-         (u_gold.s2_mac_reg == u_gate.s2_mac_reg) &&
-         (u_gold.s2_rows_reg == u_gate.s2_rows_reg) &&
-         (u_gold.s2_place_reg == u_gate.s2_place_reg) &&
-         (u_gold.s2_index_reg == u_gate.s2_index_reg) &&
-         seq_related(u_gold.s2_seq_reg, u_gate.s2_seq_reg, u_gold.s2_kind_reg, u_gold.s2_read_reg));
+    pipe_s2 = `CRS_FRONT_MATCH(2);
 
-    pipe_s3 = !u_gold.s3_valid_reg ||
-        ((u_gold.s3_kind_reg == u_gate.s3_kind_reg) &&
-         (u_gold.s3_port_reg == u_gate.s3_port_reg) &&
-         (u_gold.s3_mac_reg == u_gate.s3_mac_reg) &&
-         (u_gold.s3_rows_reg == u_gate.s3_rows_reg) &&
-         (u_gold.s3_place_reg == u_gate.s3_place_reg) &&
-         (u_gold.s3_index_reg == u_gate.s3_index_reg) &&
-         seq_related(u_gold.s3_seq_reg, u_gate.s3_seq_reg, u_gold.s3_kind_reg, u_gold.s3_read_reg)
-        && (!relocation(u_gold.s3_kind_reg, u_gold.s3_read_reg) ||
-            u_gold.s3_move_elapsed_reg == u_gate.s3_move_elapsed_reg));
+    pipe_s3 = `CRS_FRONT_MATCH(3) &&
+        (!u_gold.s3_valid_reg || !relocation(u_gold.s3_kind_reg, u_gold.s3_read_reg) ||
+         u_gold.s3_move_elapsed_reg == u_gate.s3_move_elapsed_reg);
 
     pipe_s3_ways = 1'b1;
     for (int w = 0; w < WAYS; w++) begin
@@ -277,24 +276,15 @@ module history_miter (
          (u_gold.s4_seq_reg == u_gate.s4_seq_reg && u_gold.s4_own_reg == u_gate.s4_own_reg &&
           u_gold.s4_other_reg == u_gate.s4_other_reg)));
 
-    pipe_s5 = !u_gold.s5_write_reg ||
-        ((u_gold.s5_way_reg == u_gate.s5_way_reg) &&
-         (u_gold.s5_row_reg == u_gate.s5_row_reg) &&
-         same_entry(u_gold.s5_entry_reg, u_gate.s5_entry_reg) &&
-        (u_gold.s5_elapsed_reg == u_gate.s5_elapsed_reg));
+    pipe_s5 = `CRS_WRITE_MATCH(5);
 
-    pipe_s6 = !u_gold.s6_write_reg ||
-        ((u_gold.s6_way_reg == u_gate.s6_way_reg) &&
-         (u_gold.s6_row_reg == u_gate.s6_row_reg) &&
-         same_entry(u_gold.s6_entry_reg, u_gate.s6_entry_reg) &&
-        (u_gold.s6_elapsed_reg == u_gate.s6_elapsed_reg));
+    pipe_s6 = `CRS_WRITE_MATCH(6);
 
-    pipe_s7 = !u_gold.s7_write_reg ||
-        ((u_gold.s7_way_reg == u_gate.s7_way_reg) &&
-         (u_gold.s7_row_reg == u_gate.s7_row_reg) &&
-         same_entry(u_gold.s7_entry_reg, u_gate.s7_entry_reg) &&
-        (u_gold.s7_elapsed_reg == u_gate.s7_elapsed_reg));
+    pipe_s7 = `CRS_WRITE_MATCH(7);
   end
+
+  `undef CRS_FRONT_MATCH
+  `undef CRS_WRITE_MATCH
 
   // INPUTS
   // The lookup engine issues at most every other cycle.
