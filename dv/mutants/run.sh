@@ -2,14 +2,15 @@
 set -u
 
 table=dv/mutants/mutants.tsv
+planted=dv/mutants/planted.tsv
 units=dv/mutants/units.tsv
 jobs=${MUTANT_JOBS:-2}
 root=$PWD
-export root table
+export root table planted
 mkdir -p build/mutants
 
 row_of() {
-  awk -F '\t' -v id="$1" '$1 == id' "$table"
+  awk -F '\t' -v id="$1" '$1 == id' "$table" "$planted"
 }
 
 # ONE MUTANT
@@ -60,6 +61,11 @@ if [ ! -f "$table" ]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
+if [ ! -f "$planted" ]; then
+  echo "FAIL $planted is missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # ENABLED UNITS
 declare -A enabled=()
@@ -95,7 +101,7 @@ while IFS=$'\t' read -r id file line unit class old new test status; do
     ids+=("$id")
     note[$id]=$status
   fi
-done < <(grep -v -e '^#' -e '^id' "$table")
+done < <(grep -h -v -e '^#' -e '^id' "$table" "$planted")
 
 # RUN
 if [ ${#ids[@]} -gt 0 ]; then
