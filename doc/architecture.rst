@@ -263,8 +263,8 @@ Rule storage is most of the unit, so we keep it lean:
 * The gate enable is the bank's write select OR ``!rst_n``, so the bank sees the clock edges of a
   reset and clears. The reset data (zero) is common to all banks, so synthesis builds it once.
 * The readback of a rule is an AND-OR over the decoded ``rd_index``, which maps to far fewer cells
-  than a multiplexer tree. It is not registered, because the staging registers take it two
-  cycles after the index moved.
+  than a multiplexer tree. It is registered, so no path runs from an input of the unit to an
+  output, and the staging registers take it two cycles after the index moved.
 
 We kept the value and mask encoding for the compare. Storing "accepts 0" and "accepts 1" bits per
 key bit would make each bit's test one gate, but a value bit under a zero mask would then load back
@@ -313,9 +313,9 @@ Each policer has two banks, each behind its own ``crs_clock_gate``:
 
 Three reads cross the 32 policers, each an AND-OR over a decoded index: the refill read of the turn
 (all five fields), the debit read (both levels) and the register readback (all five). The readback
-is not registered, for the same reason as the rule readback. The readback could ride on the refill
-read if a load waited for its policer's turn, but the specification answers a load three cycles
-after acceptance, so it keeps its own read.
+is registered like the rule readback, and it keeps only the whole-byte bits of the levels. The
+readback could ride on the refill read if a load waited for its policer's turn, but the
+specification answers a load four cycles after acceptance, so it keeps its own read.
 
 In any window of ``t`` cycles a policer receives at most ``t/32 + 1`` refills, at most
 ``rho * (t + 32)`` bytes. Frames pass only while the level is positive, and at most one frame per
@@ -324,8 +324,10 @@ input is passed but not yet debited. The bytes passed in the window are therefor
 That is the arrival curve the specification gives for the express latency bound.
 
 The two modules synthesize as follows with ``make synth TOP=<module> RTL_LIST=rtl/crs_redbox.f``
-(ASAP7, slow corner, 3.0 ns clock). The worst path of both is the readback from ``rd_index`` to the
-output ports, which carry the input and output delays of the SDC.
+(ASAP7, slow corner, 3.0 ns clock). No path runs from an input port to an output port. The worst
+path of the classifier runs from ``key`` into the match vector, and that of the policers from
+``debit_index`` through the debit subtractor into a pass flag. Both start at an input port and
+carry the input delay of the SDC.
 
 .. list-table::
    :header-rows: 1
@@ -336,15 +338,15 @@ output ports, which carry the input and output delays of the SDC.
      - Clock gates
      - Worst setup slack
    * - ``crs_classifier``
-     - 22,869
-     - 8,578
+     - 23,152
+     - 8,844
      - 64
-     - 717 ps
+     - 1,589.0 ps
    * - ``crs_policer``
-     - 17,938
-     - 4,239
+     - 17,783
+     - 4,335
      - 64
-     - 627 ps
+     - 988.3 ps
 
 In the classifier, the compare (4,096 XOR gates and the mask and reduce behind them) and the
 readback AND-OR are most of the logic beside the rule flops. In the policers, the three AND-OR
@@ -644,14 +646,14 @@ these signals:
    * - ``rule_rd_index``, ``pol_rd_index``
      - level, the index field of ``RULE_CMD`` or ``POL_CMD``
    * - ``rule_rd_*``, ``pol_rd_*``
-     - combinational from the index, an AND-OR over the rows
+     - registered in the classifier and the policers, the row of the index one cycle earlier
    * - ``cfg_default_action``
      - level, ``DEFAULT_ACTION``
 
-A load moves the read index in the cycle after acceptance, and the staging flops take the
-classifier's read port two cycles later. We hold the write response and stall the write channel for
-those two cycles, so firmware that reads the staging registers after the response always sees the
-loaded entry. The ``C > rho`` check of a policer write compares the staging flops in the write
+A load moves the read index in the cycle after acceptance. The classifier or the policers register
+the row in the next cycle, and the staging flops take it one cycle after that. We hold the write
+response and stall the write channel for those two cycles, so firmware that reads the staging
+registers after the response always sees the loaded entry. The ``C > rho`` check of a policer write compares the staging flops in the write
 cycle and turns the response into SLVERR, so ``pol_wr_valid`` never carries a refused rate pair.
 
 The table window sets ``busy`` and ``tbl_req_valid`` together. ``tbl_req_valid`` drops on

@@ -1048,11 +1048,12 @@ bit set. The command is taken from the register value after the write, so a byte
 keeps its old field. A write with no strobe starts nothing. A refused write (``POL_CMD`` with ``C``
 at or below ``rho``, ``TBL_CMD`` while busy) changes nothing, the command register included.
 
-* A commit (``RULE_CMD``) or policer write (``POL_CMD``) answers in the cycle after acceptance like
+* A commit (``RULE_CMD``) or policer write (``POL_CMD``) answers two cycles after acceptance, like
   any other write.
 * A load (``RULE_CMD`` or ``POL_CMD`` with bit 8 clear) holds its write response until the staging
-  registers, and for a policer ``POL_LEVEL_C`` and ``POL_LEVEL_P``, hold the loaded values. The
-  response comes three cycles after acceptance, and no other write is accepted meanwhile.
+  registers, and for a policer ``POL_LEVEL_C`` and ``POL_LEVEL_P``, hold the loaded values. They
+  are the values the rule or policer held two cycles after acceptance. The response comes four
+  cycles after acceptance, and no other write is accepted meanwhile.
 * A ``TBL_CMD`` write answers at once, and ``busy`` reads 1 from the write response until
   ``TBL_DATA`` holds the result.
 

@@ -13,9 +13,9 @@ module crs_classifier (
     input  wire [ `CRS_ACT_W-1:0] wr_action,           // bits 3:1 unused
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`CRS_RULE_W-1:0] rd_index,
-    output reg  [ `CRS_KEY_W-1:0] rd_value,            // rule rd_index, not registered
+    output reg  [ `CRS_KEY_W-1:0] rd_value,            // rule rd_index, one cycle later
     output reg  [ `CRS_KEY_W-1:0] rd_mask,
-    output wire [ `CRS_ACT_W-1:0] rd_action,
+    output reg  [ `CRS_ACT_W-1:0] rd_action,
     input  wire [ `CRS_KEY_W-1:0] key,                 // lookup stage 1
     input  wire [ `CRS_RULES-1:0] pol_pass,
     output reg                    hit,                 // lookup stage 3
@@ -158,27 +158,33 @@ module crs_classifier (
 
   // READBACK
   // The row is picked by an AND-OR over a decoded index, which maps to far fewer
-  // cells than a mux tree. The staging registers take the result, so it is not
-  // registered here.
+  // cells than a mux tree. The result is registered, so that no path runs from
+  // rd_index to the outputs when the unit is laid out on its own.
   reg [  RULES-1:0] rd_select;
+  reg [  KEY_W-1:0] rd_row_value;
+  reg [  KEY_W-1:0] rd_row_mask;
   reg [FIELD_W-1:0] rd_fields;
   reg               rd_valid;
 
   always @(*) begin : b_read
     integer k;
-    rd_value  = {KEY_W{1'b0}};
-    rd_mask   = {KEY_W{1'b0}};
-    rd_fields = {FIELD_W{1'b0}};
-    rd_valid  = 1'b0;
+    rd_row_value = {KEY_W{1'b0}};
+    rd_row_mask  = {KEY_W{1'b0}};
+    rd_fields    = {FIELD_W{1'b0}};
+    rd_valid     = 1'b0;
     for (k = 0; k < RULES; k = k + 1) begin
       rd_select[k] = rd_index == k[RULE_W-1:0];
-      rd_value     = rd_value | ({KEY_W{rd_select[k]}} & value[k]);
-      rd_mask      = rd_mask | ({KEY_W{rd_select[k]}} & mask[k]);
+      rd_row_value = rd_row_value | ({KEY_W{rd_select[k]}} & value[k]);
+      rd_row_mask  = rd_row_mask | ({KEY_W{rd_select[k]}} & mask[k]);
       rd_fields    = rd_fields | ({FIELD_W{rd_select[k]}} & fields[k]);
       rd_valid     = rd_valid | (rd_select[k] & valid[k]);
     end
   end
 
-  assign rd_action = {rd_fields, {(FIELD_LSB - 1) {1'b0}}, rd_valid};
+  always @(posedge clk) begin
+    rd_value  <= rd_row_value;
+    rd_mask   <= rd_row_mask;
+    rd_action <= {rd_fields, {(FIELD_LSB - 1) {1'b0}}, rd_valid};
+  end
 
 endmodule

@@ -10,7 +10,7 @@ module crs_policer (
     input  wire [ `CRS_POL_RATE_W-1:0] wr_rho,
     input  wire [ `CRS_POL_RATE_W-1:0] wr_peak,
     input  wire [     `CRS_RULE_W-1:0] rd_index,
-    output reg  [`CRS_POL_DEPTH_W-1:0] rd_sigma,     // policer rd_index, not registered
+    output reg  [`CRS_POL_DEPTH_W-1:0] rd_sigma,     // policer rd_index, one cycle later
     output reg  [ `CRS_POL_RATE_W-1:0] rd_rho,
     output reg  [ `CRS_POL_RATE_W-1:0] rd_peak,
     output wire [                31:0] rd_level_c,
@@ -38,6 +38,8 @@ module crs_policer (
   localparam LEVEL_P_W = PEAK_INT_W + FRAC_W;
   localparam [PEAK_INT_W-1:0] PEAK_DEPTH = `CRS_POL_PEAK_DEPTH;
   localparam [LEVEL_P_W-1:0] PEAK_FULL = {PEAK_DEPTH, {FRAC_W{1'b0}}};
+  localparam BYTES_C_W = LEVEL_C_W - FRAC_W;  // level in whole bytes
+  localparam BYTES_P_W = LEVEL_P_W - FRAC_W;
 
   // Rows of every policer, two's complement levels with 16 fraction bits
   wire [  DEPTH_W-1:0] sigma        [0:RULES-1];
@@ -71,8 +73,11 @@ module crs_policer (
   reg [LEVEL_P_W-1:0] turn_level_p;
   reg [LEVEL_C_W-1:0] debit_old_c;
   reg [LEVEL_P_W-1:0] debit_old_p;
-  reg [LEVEL_C_W-1:0] rd_c;
-  reg [LEVEL_P_W-1:0] rd_p;
+  reg [  DEPTH_W-1:0] rd_row_sigma;
+  reg [   RATE_W-1:0] rd_row_rho;
+  reg [   RATE_W-1:0] rd_row_peak;
+  reg [BYTES_C_W-1:0] rd_bytes_c;
+  reg [BYTES_P_W-1:0] rd_bytes_p;
 
   always @(*) begin : b_read
     integer k;
@@ -83,11 +88,11 @@ module crs_policer (
     turn_level_p = {LEVEL_P_W{1'b0}};
     debit_old_c  = {LEVEL_C_W{1'b0}};
     debit_old_p  = {LEVEL_P_W{1'b0}};
-    rd_sigma     = {DEPTH_W{1'b0}};
-    rd_rho       = {RATE_W{1'b0}};
-    rd_peak      = {RATE_W{1'b0}};
-    rd_c         = {LEVEL_C_W{1'b0}};
-    rd_p         = {LEVEL_P_W{1'b0}};
+    rd_row_sigma = {DEPTH_W{1'b0}};
+    rd_row_rho   = {RATE_W{1'b0}};
+    rd_row_peak  = {RATE_W{1'b0}};
+    rd_bytes_c   = {BYTES_C_W{1'b0}};
+    rd_bytes_p   = {BYTES_P_W{1'b0}};
     for (k = 0; k < RULES; k = k + 1) begin
       turn_sigma   = turn_sigma | ({DEPTH_W{turn_select[k]}} & sigma[k]);
       turn_rho     = turn_rho | ({RATE_W{turn_select[k]}} & rho[k]);
@@ -96,11 +101,11 @@ module crs_policer (
       turn_level_p = turn_level_p | ({LEVEL_P_W{turn_select[k]}} & level_p[k]);
       debit_old_c  = debit_old_c | ({LEVEL_C_W{debit_select[k]}} & level_c[k]);
       debit_old_p  = debit_old_p | ({LEVEL_P_W{debit_select[k]}} & level_p[k]);
-      rd_sigma     = rd_sigma | ({DEPTH_W{rd_select[k]}} & sigma[k]);
-      rd_rho       = rd_rho | ({RATE_W{rd_select[k]}} & rho[k]);
-      rd_peak      = rd_peak | ({RATE_W{rd_select[k]}} & peak[k]);
-      rd_c         = rd_c | ({LEVEL_C_W{rd_select[k]}} & level_c[k]);
-      rd_p         = rd_p | ({LEVEL_P_W{rd_select[k]}} & level_p[k]);
+      rd_row_sigma = rd_row_sigma | ({DEPTH_W{rd_select[k]}} & sigma[k]);
+      rd_row_rho   = rd_row_rho | ({RATE_W{rd_select[k]}} & rho[k]);
+      rd_row_peak  = rd_row_peak | ({RATE_W{rd_select[k]}} & peak[k]);
+      rd_bytes_c   = rd_bytes_c | ({BYTES_C_W{rd_select[k]}} & level_c[k][LEVEL_C_W-1:FRAC_W]);
+      rd_bytes_p   = rd_bytes_p | ({BYTES_P_W{rd_select[k]}} & level_p[k][LEVEL_P_W-1:FRAC_W]);
     end
   end
 
@@ -243,9 +248,20 @@ module crs_policer (
   endgenerate
 
   // READBACK
-  // Levels read in whole bytes, rounded down. The staging registers take them,
-  // so they are not registered here.
-  assign rd_level_c = {{(32 - LEVEL_C_W + FRAC_W) {rd_c[LEVEL_C_W-1]}}, rd_c[LEVEL_C_W-1:FRAC_W]};
-  assign rd_level_p = {{(32 - LEVEL_P_W + FRAC_W) {rd_p[LEVEL_P_W-1]}}, rd_p[LEVEL_P_W-1:FRAC_W]};
+  // The read is registered, so that no path runs from rd_index to the outputs when
+  // the unit is laid out on its own. Levels read in whole bytes, rounded down.
+  reg [BYTES_C_W-1:0] rd_bytes_c_reg;
+  reg [BYTES_P_W-1:0] rd_bytes_p_reg;
+
+  always @(posedge clk) begin
+    rd_sigma       <= rd_row_sigma;
+    rd_rho         <= rd_row_rho;
+    rd_peak        <= rd_row_peak;
+    rd_bytes_c_reg <= rd_bytes_c;
+    rd_bytes_p_reg <= rd_bytes_p;
+  end
+
+  assign rd_level_c = {{(32 - BYTES_C_W) {rd_bytes_c_reg[BYTES_C_W-1]}}, rd_bytes_c_reg};
+  assign rd_level_p = {{(32 - BYTES_P_W) {rd_bytes_p_reg[BYTES_P_W-1]}}, rd_bytes_p_reg};
 
 endmodule

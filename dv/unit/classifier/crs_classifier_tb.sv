@@ -116,6 +116,18 @@ module crs_classifier_tb;
   bit     model_on;
   longint rd_checks;
 
+  typedef struct {
+    bit     valid;
+    int     index;
+    longint level_c;
+    longint level_p;
+    longint sigma;
+    longint rho;
+    longint peak;
+  } pol_read_t;
+
+  pol_read_t pol_expect;  // readback due after the next edge
+
   task automatic model_reset();
     for (int r = 0; r < RULES; r++) begin
       m_level_c[r] = 0;
@@ -124,8 +136,9 @@ module crs_classifier_tb;
       m_rho[r]     = 0;
       m_peak[r]    = 0;
     end
-    m_turn     = 0;
-    m_inflight = -1;
+    m_turn           = 0;
+    m_inflight       = -1;
+    pol_expect.valid = 0;
   endtask
 
   function automatic longint min2(longint a, longint b);
@@ -134,31 +147,35 @@ module crs_classifier_tb;
 
   always @(posedge clk) begin
     if (rst_n && model_on) begin
-      // Readback is not registered, so it shows the rows as they are before this edge.
-      // The refill read at the last edge has not landed yet.
-      if (pol_rd_index != m_inflight && !failed) begin
+      // Readback is registered, so it shows the rows as they were before the last edge.
+      // The refill read at the edge before that had not landed then.
+      if (pol_expect.valid && !failed) begin
         longint rd_c;
         longint rd_p;
-        longint model_c;
-        longint model_p;
         rd_c = longint'($signed(pol_rd_level_c));
         rd_p = longint'($signed(pol_rd_level_p));
-        model_c = m_level_c[pol_rd_index] >>> FRAC;
-        model_p = m_level_p[pol_rd_index] >>> FRAC;
         rd_checks++;
-        if (rd_c != model_c || rd_p != model_p || pol_rd_sigma != m_sigma[pol_rd_index] ||
-            pol_rd_rho != m_rho[pol_rd_index] || pol_rd_peak != m_peak[pol_rd_index])
+        if (rd_c != pol_expect.level_c || rd_p != pol_expect.level_p ||
+            pol_rd_sigma != pol_expect.sigma || pol_rd_rho != pol_expect.rho ||
+            pol_rd_peak != pol_expect.peak)
           fail($sformatf(
                "policer %0d readback %0d/%0d sigma %0d, model %0d/%0d sigma %0d",
-               pol_rd_index,
+               pol_expect.index,
                rd_c,
                rd_p,
                pol_rd_sigma,
-               model_c,
-               model_p,
-               m_sigma[pol_rd_index]
+               pol_expect.level_c,
+               pol_expect.level_p,
+               pol_expect.sigma
                ));
       end
+      pol_expect.valid   = pol_rd_index != m_inflight;
+      pol_expect.index   = pol_rd_index;
+      pol_expect.level_c = m_level_c[pol_rd_index] >>> FRAC;
+      pol_expect.level_p = m_level_p[pol_rd_index] >>> FRAC;
+      pol_expect.sigma   = m_sigma[pol_rd_index];
+      pol_expect.rho     = m_rho[pol_rd_index];
+      pol_expect.peak    = m_peak[pol_rd_index];
       for (int r = 0; r < RULES; r++) begin
         longint take;
         take = (debit_valid && debit_index == r) ? longint'(debit_bytes) <<< FRAC : 0;
@@ -386,15 +403,22 @@ module crs_classifier_tb;
     bit police_ok;
   } lookup_t;
 
-  lookup_t             expect_q        [    $];
-  lookup_t             stage_q         [    $];
+  lookup_t             expect_q           [    $];
+  lookup_t             stage_q            [    $];
   longint              lookups_checked;
   longint              hits_checked;
   longint              rd_rule_checks;
-  logic    [ACT_W-1:0] m_row_action    [RULES];  // action row, one cycle behind the commit
+  logic    [ACT_W-1:0] m_row_action       [RULES];  // action row, one cycle behind the commit
   bit                  act_pend_valid;
   int                  act_pend_index;
   logic    [ACT_W-1:0] act_pend_action;
+
+  // Rule readback due after the next edge
+  bit                  rule_expect_valid;
+  int                  rule_expect_index;
+  logic    [KEY_W-1:0] rule_expect_value;
+  logic    [KEY_W-1:0] rule_expect_mask;
+  logic    [ACT_W-1:0] rule_expect_action;
 
   function automatic lookup_t m_lookup(logic [KEY_W-1:0] k);
     lookup_t result;
@@ -429,17 +453,20 @@ module crs_classifier_tb;
       end
       stage_q.push_back(m_lookup(key));
 
-      // Readback is not registered, so it shows the rows as they are before this edge.
+      // Readback is registered, so it shows the rows as they were before the last edge.
       // The valid bit lands with value and mask, the other action fields a cycle later.
-      if (!failed) begin
-        logic [ACT_W-1:0] rd_expect;
-        rd_expect = m_row_action[rule_rd_index];
-        rd_expect[`CRS_ACT_VALID] = m_action[rule_rd_index][`CRS_ACT_VALID];
+      if (rule_expect_valid && !failed) begin
         rd_rule_checks++;
-        if (rule_rd_value != m_value[rule_rd_index] || rule_rd_mask != m_mask[rule_rd_index] ||
-            rule_rd_action != rd_expect)
-          fail($sformatf("rule readback of %0d differs from the model", rule_rd_index));
+        if (rule_rd_value != rule_expect_value || rule_rd_mask != rule_expect_mask ||
+            rule_rd_action != rule_expect_action)
+          fail($sformatf("rule readback of %0d differs from the model", rule_expect_index));
       end
+      rule_expect_valid = 1;
+      rule_expect_index = rule_rd_index;
+      rule_expect_value = m_value[rule_rd_index];
+      rule_expect_mask = m_mask[rule_rd_index];
+      rule_expect_action = m_row_action[rule_rd_index];
+      rule_expect_action[`CRS_ACT_VALID] = m_action[rule_rd_index][`CRS_ACT_VALID];
       if (act_pend_valid) m_row_action[act_pend_index] = act_pend_action;
       act_pend_valid  = rule_wr_valid;
       act_pend_index  = rule_wr_index;
