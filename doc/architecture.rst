@@ -61,7 +61,8 @@ Units
      - ``crs_sup_tx``, ``crs_host_mux``, ``crs_sup_rx``, ``crs_sup_rx_merge``
      - round timing, frame building, injection into the host input, reception into ops
    * - Registers
-     - ``crs_csr``, ``crs_csr_counters``
+     - ``crs_csr``, ``crs_csr_axil``, ``crs_csr_regs``, ``crs_csr_staging``, ``crs_csr_command``,
+       ``crs_csr_table``, ``crs_csr_counters``
      - AXI4-Lite slave, configuration, rule and policer staging, table window, counters, interrupts,
        tick
    * - Primitives
@@ -631,6 +632,16 @@ registered as they are accepted, and the write is applied in the next cycle, mer
 value under ``wstrb``. A read is sampled into ``rdata`` in the cycle after its address is held, so
 the read mux over plain registers and windows ends in a flop and no decode sits on the AXI4-Lite
 outputs. A counter read waits for its op in the counter engine (see `Counters`_).
+
+``crs_csr`` keeps the address decode, the write merge and the read mux, and its submodules hold the
+state:
+
+* ``crs_csr_axil``, the AXI4-Lite channels and their holding registers;
+* ``crs_csr_regs``, the configuration registers, the tick, the stash fill and the interrupts;
+* ``crs_csr_staging``, the rule and policer staging registers and the load sequence, with one
+  ``crs_csr_command`` for ``RULE_CMD`` and one for ``POL_CMD``;
+* ``crs_csr_table``, the table window;
+* ``crs_csr_counters``, the event and rule counters.
 
 Rules and policers are written through staging flops in ``crs_csr`` and reach the classifier on
 these signals:

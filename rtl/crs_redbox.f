@@ -20,6 +20,11 @@ rtl/crs_egress_queue_writer.v
 rtl/crs_egress_queue_reader.v
 rtl/crs_egress_queue.v
 rtl/crs_egress_editor.v
+rtl/crs_csr_axil.v
+rtl/crs_csr_command.v
+rtl/crs_csr_staging.v
+rtl/crs_csr_regs.v
+rtl/crs_csr_table.v
 rtl/crs_csr_counters.v
 rtl/crs_csr.v
 rtl/crs_sup_tx.v
