@@ -112,7 +112,8 @@ module crs_lookup (
 
   // ARBITRATION
   wire [NPORTS-1:0] op_eof;
-  wire [NPORTS-1:0] op_allow;
+  wire [NPORTS-1:0] header_allow;
+  wire [NPORTS-1:0] eof_allow;
   wire [NPORTS-1:0] grant;
   wire [       1:0] side_grant;  // supervision op, table read
   wire              idle_slot;
@@ -128,23 +129,28 @@ module crs_lookup (
 
   // Ops that post table writes wait for room in the write buffer, counting the
   // one op that can still be ahead of them without having posted.
-  assign op_allow[`CRS_PORT_A] = !op_eof[`CRS_PORT_A] || node_room;
-  assign op_allow[`CRS_PORT_B] = !op_eof[`CRS_PORT_B] || node_room;
-  assign op_allow[`CRS_PORT_INTER] = proxy_room;
-  assign op_allow[`CRS_PORT_HOST] = 1'b1;
+  assign header_allow[`CRS_PORT_A] = 1'b1;
+  assign header_allow[`CRS_PORT_B] = 1'b1;
+  assign header_allow[`CRS_PORT_INTER] = proxy_room;
+  assign header_allow[`CRS_PORT_HOST] = 1'b1;
+  assign eof_allow[`CRS_PORT_A] = node_room;
+  assign eof_allow[`CRS_PORT_B] = node_room;
+  assign eof_allow[`CRS_PORT_INTER] = proxy_room;
+  assign eof_allow[`CRS_PORT_HOST] = 1'b1;
 
   crs_lookup_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (init_done_reg),
-      .op_valid  (op_valid),
-      .op_eof    (op_eof),
-      .op_allow  (op_allow),
-      .side_valid({tbl_req_valid, sup_op_valid}),
-      .side_allow({1'b1, node_room}),
-      .grant     (grant),
-      .side_grant(side_grant),
-      .idle_slot (idle_slot)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (init_done_reg),
+      .op_valid    (op_valid),
+      .op_eof      (op_eof),
+      .header_allow(header_allow),
+      .eof_allow   (eof_allow),
+      .side_valid  ({tbl_req_valid, sup_op_valid}),
+      .side_allow  ({1'b1, node_room}),
+      .grant       (grant),
+      .side_grant  (side_grant),
+      .idle_slot   (idle_slot)
   );
 
   assign op_ready = grant;

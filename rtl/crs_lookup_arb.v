@@ -6,13 +6,14 @@ module crs_lookup_arb (
     input  wire                   rst_n,
     input  wire                   enable,
     input  wire [`CRS_NPORTS-1:0] op_valid,
-    input  wire [`CRS_NPORTS-1:0] op_eof,      // presented op is an end-of-frame op
-    input  wire [`CRS_NPORTS-1:0] op_allow,
-    input  wire [            1:0] side_valid,  // supervision op, table read
+    input  wire [`CRS_NPORTS-1:0] op_eof,        // presented op is an end-of-frame op
+    input  wire [`CRS_NPORTS-1:0] header_allow,
+    input  wire [`CRS_NPORTS-1:0] eof_allow,
+    input  wire [            1:0] side_valid,    // supervision op, table read
     input  wire [            1:0] side_allow,
     output reg  [`CRS_NPORTS-1:0] grant,
     output reg  [            1:0] side_grant,
-    output wire                   idle_slot    // open slot that no op takes
+    output wire                   idle_slot      // open slot that no op takes
 );
 
   localparam NPORTS = `CRS_NPORTS;
@@ -22,11 +23,18 @@ module crs_lookup_arb (
   reg  [    LATE_N-1:0] late_last_reg;  // one-hot, last grant at end-of-frame priority
   reg  [FAST_PORTS-1:0] fast_last_reg;  // one-hot, last ring or interlink header grant
   reg                   issued_reg;
+  reg  [    NPORTS-1:0] op_valid_reg;
+  reg  [    NPORTS-1:0] op_eof_reg;
+  reg  [           1:0] side_valid_reg;
 
+  // Requests are taken one cycle late, so no path runs from a requester's valid to its ready.
+  // Every requester holds its op until it is taken, and the cycle after a grant is never open, so
+  // a sampled request is still presented when it is granted.
   wire                  open = enable && !issued_reg;
-  wire [    NPORTS-1:0] ready = op_valid & op_allow;
-  wire [    NPORTS-1:0] header_ready = ready & ~op_eof;
-  wire [    LATE_N-1:0] late_ready = {side_valid & side_allow, ready & op_eof};
+  wire [    NPORTS-1:0] op_allow = (op_eof_reg & eof_allow) | (~op_eof_reg & header_allow);
+  wire [    NPORTS-1:0] ready = op_valid_reg & op_allow;
+  wire [    NPORTS-1:0] header_ready = ready & ~op_eof_reg;
+  wire [    LATE_N-1:0] late_ready = {side_valid_reg & side_allow, ready & op_eof_reg};
 
   // Round robin starts just after the last grant.
   function [LATE_N-1:0] rotate_pick;
@@ -75,17 +83,23 @@ module crs_lookup_arb (
   end
 
   // An idle slot counts as issued, so the tables and the history can use it
-  // without meeting an op in the next cycle. A header that arrives just after
-  // one waits a single extra cycle.
+  // without meeting an op in the next cycle. A request raised in an open cycle
+  // is seen in the next one and waits for the open slot after it.
   assign idle_slot = open && !(|grant) && !(|side_grant);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issued_reg    <= 1'b0;
-      fast_last_reg <= {FAST_PORTS{1'b0}};
-      late_last_reg <= {LATE_N{1'b0}};
+      issued_reg     <= 1'b0;
+      op_valid_reg   <= {NPORTS{1'b0}};
+      op_eof_reg     <= {NPORTS{1'b0}};
+      side_valid_reg <= 2'b00;
+      fast_last_reg  <= {FAST_PORTS{1'b0}};
+      late_last_reg  <= {LATE_N{1'b0}};
     end else begin
-      issued_reg <= open;
+      issued_reg     <= open;
+      op_valid_reg   <= op_valid;
+      op_eof_reg     <= op_eof;
+      side_valid_reg <= side_valid;
       if (|(grant[FAST_PORTS-1:0] & header_ready[FAST_PORTS-1:0]))
         fast_last_reg <= grant[FAST_PORTS-1:0];
       if (|({side_grant, grant} & late_ready)) late_last_reg <= {side_grant, grant};

@@ -130,11 +130,11 @@ module crs_ingress_checker #(
   assert property (rec_count <= 4'd8);
 
   // OP ISSUE LATENCY
-  // The policer check two cycles after a header op's issue falls within 40 cycles of byte 23, and
-  // the debit seven cycles after an end op's issue within 64 of the last beat. The counter bounds
+  // The policer check two cycles after a header op's issue falls within 42 cycles of byte 23, and
+  // the debit seven cycles after an end op's issue within 66 of the last beat. The counter bounds
   // of the specification rest on these two waits.
-  localparam longint HEADER_ISSUE_MAX = 38;  // from the byte 23 beat
-  localparam longint EOF_ISSUE_MAX = 56;  // from the cycle after the last beat
+  localparam longint HEADER_ISSUE_MAX = 40;  // from the byte 23 beat
+  localparam longint EOF_ISSUE_MAX = 58;  // from the cycle after the last beat
   longint cycle_q;
   longint pushed_q[$];
 

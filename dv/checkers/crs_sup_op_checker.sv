@@ -72,7 +72,7 @@ module crs_sup_op_checker (
   assert property (a_waits_q <= 2'd1 && b_waits_q <= 2'd1);
 
   // The lookup takes the op within the bound that keeps the receiver queues from filling.
-  localparam int ISSUE_WAIT_MAX = 64;
+  localparam int ISSUE_WAIT_MAX = 66;
   int issue_wait_q;
 
   always_ff @(posedge clk) begin

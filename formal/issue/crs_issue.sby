@@ -5,9 +5,9 @@ sup
 
 [options]
 mode bmc
-header: depth 50
-eof: depth 62
-sup: depth 68
+header: depth 52
+eof: depth 64
+sup: depth 70
 timeout 400
 
 [engines]

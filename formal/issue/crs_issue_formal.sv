@@ -22,9 +22,9 @@ module crs_issue_formal (
   localparam logic [SUP_AGE_W-1:0] SUP_AGE_TOP = '1;
 
   // Issue bounds under proof
-  localparam int HEADER_ISSUE_MAX = 38;
-  localparam int EOF_ISSUE_MAX = 56;
-  localparam int ISSUE_WAIT_MAX = 64;
+  localparam int HEADER_ISSUE_MAX = 40;
+  localparam int EOF_ISSUE_MAX = 58;
+  localparam int ISSUE_WAIT_MAX = 66;
 
   // Port environment
   localparam int BODY_MIN = 37;  // byte 23 to byte 59 at one byte per cycle, plus one
@@ -41,30 +41,45 @@ module crs_issue_formal (
   // ARBITER
   logic [NPORTS-1:0] op_valid;
   logic [NPORTS-1:0] op_eof;
-  logic [NPORTS-1:0] op_allow;
+  logic [NPORTS-1:0] header_allow;
+  logic [NPORTS-1:0] eof_allow;
   logic [NPORTS-1:0] grant;
   logic [       1:0] side_valid;
   logic [       1:0] side_grant;
   logic              idle_slot;
 
-  assign op_allow[`CRS_PORT_A] = !op_eof[`CRS_PORT_A] || node_room;
-  assign op_allow[`CRS_PORT_B] = !op_eof[`CRS_PORT_B] || node_room;
-  assign op_allow[`CRS_PORT_INTER] = proxy_room;
-  assign op_allow[`CRS_PORT_HOST] = 1'b1;
+  assign header_allow[`CRS_PORT_A] = 1'b1;
+  assign header_allow[`CRS_PORT_B] = 1'b1;
+  assign header_allow[`CRS_PORT_INTER] = proxy_room;
+  assign header_allow[`CRS_PORT_HOST] = 1'b1;
+  assign eof_allow[`CRS_PORT_A] = node_room;
+  assign eof_allow[`CRS_PORT_B] = node_room;
+  assign eof_allow[`CRS_PORT_INTER] = proxy_room;
+  assign eof_allow[`CRS_PORT_HOST] = 1'b1;
 
   crs_lookup_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (1'b1),
-      .op_valid  (op_valid),
-      .op_eof    (op_eof),
-      .op_allow  (op_allow),
-      .side_valid(side_valid),
-      .side_allow({1'b1, node_room}),
-      .grant     (grant),
-      .side_grant(side_grant),
-      .idle_slot (idle_slot)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (1'b1),
+      .op_valid    (op_valid),
+      .op_eof      (op_eof),
+      .header_allow(header_allow),
+      .eof_allow   (eof_allow),
+      .side_valid  (side_valid),
+      .side_allow  ({1'b1, node_room}),
+      .grant       (grant),
+      .side_grant  (side_grant),
+      .idle_slot   (idle_slot)
   );
+
+  // The arbiter grants from the requests of the cycle before, so every grant must still find its
+  // op presented.
+  always_comb begin
+    if (rst_n) begin
+      a_grant_presented : assert ((grant & ~op_valid) == '0);
+      a_side_grant_presented : assert ((side_grant & ~side_valid) == '0);
+    end
+  end
 
   // SUPERVISION OPS
   logic [           1:0] sup_valid;
