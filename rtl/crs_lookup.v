@@ -73,9 +73,7 @@ module crs_lookup (
   localparam STAMP_W = `CRS_STAMP_W;
   localparam DIR_W = `CRS_DIR_W;
   localparam RSN_W = `CRS_RSN_W;
-  localparam LEV_W = `CRS_LEV_W;
   localparam SEQ_W = 16;
-  localparam L_DUP_FWD = `CRS_EV_DUP_FWD - 8;
 
   // TIME BASE
   reg [STAMP_W-1:0] now_reg;
@@ -335,51 +333,66 @@ module crs_lookup (
   end
 
   // STAGE 3: LEARNING
-  reg              st3_valid_reg;
-  reg [PORT_W-1:0] st3_port_reg;
-  reg              st3_header_reg;
-  reg [      47:0] st3_sa_reg;
-  reg [ SEQ_W-1:0] st3_seq_reg;
-  reg              st3_hsr_reg;
-  reg              st3_sup_reg;
-  reg              st3_mcast_reg;
-  reg              st3_good_reg;
-  reg              st3_ring_on_reg;
-  reg              st3_redbox_on_reg;
-  reg              st3_reboot_reg;
-  reg              st3_da_own_reg;
-  reg              st3_sa_own_reg;
-  reg              st3_net_match_reg;
-  reg [ DIR_W-1:0] st3_refused_reg;
+  wire              st3_valid;
+  wire [PORT_W-1:0] st3_port;
+  wire              st3_header;
+  wire [ SEQ_W-1:0] st3_seq;
+  wire              st3_hsr;
+  wire              st3_sup;
+  wire              st3_mcast;
+  wire              st3_ring_on;
+  wire              st3_redbox_on;
+  wire              st3_reboot;
+  wire              st3_da_own;
+  wire              st3_sa_own;
+  wire              st3_net_match;
+  wire [ DIR_W-1:0] st3_refused;
+  reg  [      47:0] st3_sa_reg;
+  reg               st3_good_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) st3_valid_reg <= 1'b0;
-    else st3_valid_reg <= st2_valid_reg;
-  end
+  crs_lookup_stage u_stage3 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (st2_valid_reg),
+      .in_port      (st2_port_reg),
+      .in_header    (st2_header_reg),
+      .in_seq       (st2_seq_reg),
+      .in_hsr       (st2_hsr_reg),
+      .in_sup       (st2_sup_reg),
+      .in_mcast     (st2_mcast_reg),
+      .in_ring_on   (st2_ring_on_reg),
+      .in_redbox_on (st2_redbox_on_reg),
+      .in_reboot    (st2_reboot_reg),
+      .in_da_own    (st2_da_own_reg),
+      .in_sa_own    (st2_sa_own_reg),
+      .in_net_match (st2_net_match_reg),
+      .in_refused   (st2_refused_reg),
+      .out_valid    (st3_valid),
+      .out_port     (st3_port),
+      .out_header   (st3_header),
+      .out_seq      (st3_seq),
+      .out_hsr      (st3_hsr),
+      .out_sup      (st3_sup),
+      .out_mcast    (st3_mcast),
+      .out_ring_on  (st3_ring_on),
+      .out_redbox_on(st3_redbox_on),
+      .out_reboot   (st3_reboot),
+      .out_da_own   (st3_da_own),
+      .out_sa_own   (st3_sa_own),
+      .out_net_match(st3_net_match),
+      .out_refused  (st3_refused)
+  );
 
   always @(posedge clk) begin
     if (st2_valid_reg) begin
-      st3_port_reg      <= st2_port_reg;
-      st3_header_reg    <= st2_header_reg;
-      st3_sa_reg        <= st2_sa_reg;
-      st3_seq_reg       <= st2_seq_reg;
-      st3_hsr_reg       <= st2_hsr_reg;
-      st3_sup_reg       <= st2_sup_reg;
-      st3_mcast_reg     <= st2_mcast_reg;
-      st3_good_reg      <= st2_good_reg;
-      st3_ring_on_reg   <= st2_ring_on_reg;
-      st3_redbox_on_reg <= st2_redbox_on_reg;
-      st3_reboot_reg    <= st2_reboot_reg;
-      st3_da_own_reg    <= st2_da_own_reg;
-      st3_sa_own_reg    <= st2_sa_own_reg;
-      st3_net_match_reg <= st2_net_match_reg;
-      st3_refused_reg   <= st2_refused_reg;
+      st3_sa_reg   <= st2_sa_reg;
+      st3_good_reg <= st2_good_reg;
     end
   end
 
   // TABLES
-  reg  [SEQ_W-1:0] own_seq_reg;
-  reg  [      1:0] ring_learn_reg;  // per ring port, last header may learn its SA
+  wire [SEQ_W-1:0] own_seq;
+  wire [      1:0] ring_learn;
   wire             res_da_node;
   wire             res_sa_node;
   wire             res_da_proxy;
@@ -394,7 +407,7 @@ module crs_lookup (
       .clk               (clk),
       .rst_n             (rst_n),
       .now               (now_reg),
-      .own_seq           (own_seq_reg),
+      .own_seq           (own_seq),
       .cfg_node_forget   (cfg_node_forget),
       .cfg_proxy_forget  (cfg_proxy_forget),
       .init_done         (tables_init_done),
@@ -412,18 +425,18 @@ module crs_lookup (
       .lk2_port          (st2_port_reg),
       .lk2_da            (st2_da_reg),
       .lk2_sa            (st2_sa_reg),
-      .upd_valid         (st3_valid_reg),
-      .upd_header        (st3_header_reg),
-      .upd_port          (st3_port_reg),
-      .upd_hsr           (st3_hsr_reg),
+      .upd_valid         (st3_valid),
+      .upd_header        (st3_header),
+      .upd_port          (st3_port),
+      .upd_hsr           (st3_hsr),
       .upd_good          (st3_good_reg),
       .upd_sa            (st3_sa_reg),
-      .upd_ring_on       (st3_ring_on_reg),
-      .upd_redbox_on     (st3_redbox_on_reg),
-      .upd_reboot        (st3_reboot_reg),
-      .upd_da_own        (st3_da_own_reg),
+      .upd_ring_on       (st3_ring_on),
+      .upd_redbox_on     (st3_redbox_on),
+      .upd_reboot        (st3_reboot),
+      .upd_da_own        (st3_da_own),
       .upd_cls_ring      (cls_ring),
-      .ring_learn        (ring_learn_reg),
+      .ring_learn        (ring_learn),
       .relocate_slot     (idle_slot),
       .sup_issue         (side_grant[0]),
       .sup_data          (sup_op_data),
@@ -454,193 +467,71 @@ module crs_lookup (
       .proxy_refused     (proxy_refused)
   );
 
-  // STAGE 4: FORWARDING RULES
-  reg              st4_valid_reg;
-  reg [PORT_W-1:0] st4_port_reg;
-  reg              st4_header_reg;
-  reg              st4_hsr_reg;
-  reg              st4_sup_reg;
-  reg              st4_mcast_reg;
-  reg [ SEQ_W-1:0] st4_seq_reg;
-  reg              st4_ring_on_reg;
-  reg              st4_redbox_on_reg;
-  reg              st4_reboot_reg;
-  reg              st4_da_own_reg;
-  reg              st4_sa_own_reg;
-  reg              st4_net_match_reg;
-  reg [ DIR_W-1:0] st4_refused_reg;
+  // STAGES 4 TO 6: RULES, DUPLICATE DISCARD AND DECISION
+  wire              st4_valid;
+  wire [PORT_W-1:0] st4_port;
+  wire              st4_header;
+  wire              st5_valid;
+  wire              st6_valid;
+  wire [PORT_W-1:0] st6_port;
+  wire [NPORTS-1:0] st6_mask;
+  wire [ RSN_W-1:0] st6_reason;
 
-  always @(posedge clk) begin
-    if (!rst_n) st4_valid_reg <= 1'b0;
-    else st4_valid_reg <= st3_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (st3_valid_reg) begin
-      st4_port_reg      <= st3_port_reg;
-      st4_header_reg    <= st3_header_reg;
-      st4_hsr_reg       <= st3_hsr_reg;
-      st4_sup_reg       <= st3_sup_reg;
-      st4_mcast_reg     <= st3_mcast_reg;
-      st4_seq_reg       <= st3_seq_reg;
-      st4_ring_on_reg   <= st3_ring_on_reg;
-      st4_redbox_on_reg <= st3_redbox_on_reg;
-      st4_reboot_reg    <= st3_reboot_reg;
-      st4_da_own_reg    <= st3_da_own_reg;
-      st4_sa_own_reg    <= st3_sa_own_reg;
-      st4_net_match_reg <= st3_net_match_reg;
-      st4_refused_reg   <= st3_refused_reg;
-    end
-  end
-
-  wire [ DIR_W-1:0] rule_dirs;
-  wire [NPORTS-1:0] rule_mask;
-  wire [ RSN_W-1:0] rule_reason;
-  wire [ LEV_W-1:0] rule_ev;
-  wire              rule_no_target;
-
-  crs_lookup_rules u_rules (
-      .port          (st4_port_reg),
-      .hsr           (st4_hsr_reg),
-      .sup           (st4_sup_reg),
-      .mcast         (st4_mcast_reg),
-      .net_match     (st4_net_match_reg),
-      .da_own        (st4_da_own_reg),
-      .sa_own        (st4_sa_own_reg),
-      .da_proxy      (res_da_proxy),
-      .sa_proxy      (res_sa_proxy),
-      .sa_provisional(res_sa_provisional),
-      .da_node       (res_da_node),
-      .sa_node       (res_sa_node),
-      .learned       (res_learned),
-      .ring_on       (st4_ring_on_reg),
-      .redbox_on     (st4_redbox_on_reg),
-      .reboot        (st4_reboot_reg),
-      .act_mask      (cls_egress),
-      .act_host      (cls_host),
-      .act_drop      (cls_drop),
-      .act_police    (cls_police),
-      .police_ok     (cls_police_ok),
-      .dirs          (rule_dirs),
-      .mask          (rule_mask),
-      .reason        (rule_reason),
-      .ev            (rule_ev),
-      .no_target     (rule_no_target)
+  crs_lookup_decision u_decision (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .st3_valid         (st3_valid),
+      .st3_port          (st3_port),
+      .st3_header        (st3_header),
+      .st3_seq           (st3_seq),
+      .st3_hsr           (st3_hsr),
+      .st3_sup           (st3_sup),
+      .st3_mcast         (st3_mcast),
+      .st3_ring_on       (st3_ring_on),
+      .st3_redbox_on     (st3_redbox_on),
+      .st3_reboot        (st3_reboot),
+      .st3_da_own        (st3_da_own),
+      .st3_sa_own        (st3_sa_own),
+      .st3_net_match     (st3_net_match),
+      .st3_refused       (st3_refused),
+      .res_da_node       (res_da_node),
+      .res_sa_node       (res_sa_node),
+      .res_da_proxy      (res_da_proxy),
+      .res_sa_proxy      (res_sa_proxy),
+      .res_sa_provisional(res_sa_provisional),
+      .res_learned       (res_learned),
+      .res_proxy_seq     (res_proxy_seq),
+      .cls_egress        (cls_egress),
+      .cls_host          (cls_host),
+      .cls_skip_dup      (cls_skip_dup),
+      .cls_drop          (cls_drop),
+      .cls_police        (cls_police),
+      .cls_police_ok     (cls_police_ok),
+      .cls_express       (cls_express),
+      .hist_rsp_valid    (hist_rsp_valid),
+      .hist_rsp_dup      (hist_rsp_dup),
+      .hist_rsp_behind   (hist_rsp_behind),
+      .hist_ev_twin_loss (hist_ev_twin_loss),
+      .hist_ev_stash_ovf (hist_ev_stash_ovf),
+      .node_refused      (node_refused),
+      .proxy_refused     (proxy_refused),
+      .sup_issue         (side_grant[0]),
+      .st4_valid         (st4_valid),
+      .st4_port          (st4_port),
+      .st4_header        (st4_header),
+      .hist_req_dirs     (hist_req_dirs),
+      .own_seq           (own_seq),
+      .ring_learn        (ring_learn),
+      .st5_valid         (st5_valid),
+      .st6_valid         (st6_valid),
+      .st6_port          (st6_port),
+      .st6_mask          (st6_mask),
+      .st6_reason        (st6_reason),
+      .dec_valid         (dec_valid),
+      .dec_data          (dec_data),
+      .ev_port           (ev_port),
+      .ev_global         (ev_global)
   );
-
-  wire st4_decide = st4_valid_reg && st4_header_reg;
-  wire st4_ring = (st4_port_reg == `CRS_PORT_A) || (st4_port_reg == `CRS_PORT_B);
-  wire st4_test = st4_decide && st4_ring && st4_hsr_reg && !cls_skip_dup;
-  wire st4_host = st4_port_reg == `CRS_PORT_HOST;
-  wire [SEQ_W-1:0] st4_seq = st4_host ? own_seq_reg :
-      (st4_port_reg == `CRS_PORT_INTER) ? res_proxy_seq : st4_seq_reg;
-
-  // An end-of-frame op hands the history the directions its refusing outputs gave back.
-  assign hist_req_dirs = st4_test ? rule_dirs :
-      (st4_valid_reg && !st4_header_reg && st4_ring && st4_hsr_reg) ? st4_refused_reg : {DIR_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      own_seq_reg    <= {SEQ_W{1'b0}};
-      ring_learn_reg <= 2'b00;
-    end else begin
-      if (st4_decide && st4_host && (rule_mask[`CRS_PORT_A] || rule_mask[`CRS_PORT_B]))
-        own_seq_reg <= own_seq_reg + 1'b1;
-      if (st4_decide && st4_ring)
-        ring_learn_reg[st4_port_reg[0]] <= st4_hsr_reg && (rule_reason != `CRS_RSN_OWN)
-            && (rule_reason != `CRS_RSN_MODE);
-    end
-  end
-
-  // STAGE 5: HISTORY RESULT
-  reg              st5_valid_reg;
-  reg [PORT_W-1:0] st5_port_reg;
-  reg              st5_test_reg;
-  reg [ DIR_W-1:0] st5_dirs_reg;
-  reg [NPORTS-1:0] st5_mask_reg;
-  reg [ RSN_W-1:0] st5_reason_reg;
-  reg [ LEV_W-1:0] st5_ev_reg;
-  reg              st5_no_target_reg;
-  reg [ SEQ_W-1:0] st5_seq_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) st5_valid_reg <= 1'b0;
-    else st5_valid_reg <= st4_decide;
-  end
-
-  always @(posedge clk) begin
-    if (st4_decide) begin
-      st5_port_reg      <= st4_port_reg;
-      st5_test_reg      <= st4_test;
-      st5_dirs_reg      <= rule_dirs;
-      st5_mask_reg      <= st4_ring ? {NPORTS{1'b1}} : rule_mask;
-      st5_reason_reg    <= rule_reason;
-      st5_ev_reg        <= rule_ev;
-      st5_no_target_reg <= rule_no_target;
-      st5_seq_reg       <= st4_seq;
-    end
-  end
-
-  // STAGE 6: DUPLICATE DISCARD
-  reg              st6_valid_reg;
-  reg [PORT_W-1:0] st6_port_reg;
-  reg              st6_test_reg;
-  reg [ DIR_W-1:0] st6_dirs_reg;
-  reg [NPORTS-1:0] st6_mask_reg;
-  reg [ RSN_W-1:0] st6_reason_reg;
-  reg [ LEV_W-1:0] st6_ev_reg;
-  reg              st6_no_target_reg;
-  reg [ SEQ_W-1:0] st6_seq_reg;
-  reg [ DIR_W-1:0] st6_dup_reg;
-  reg              st6_behind_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) st6_valid_reg <= 1'b0;
-    else st6_valid_reg <= st5_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    if (st5_valid_reg) begin
-      st6_port_reg      <= st5_port_reg;
-      st6_test_reg      <= st5_test_reg;
-      st6_dirs_reg      <= st5_dirs_reg;
-      st6_mask_reg      <= st5_mask_reg;
-      st6_reason_reg    <= st5_reason_reg;
-      st6_ev_reg        <= st5_ev_reg;
-      st6_no_target_reg <= st5_no_target_reg;
-      st6_seq_reg       <= st5_seq_reg;
-      st6_dup_reg       <= (st5_test_reg && hist_rsp_valid) ? hist_rsp_dup : {DIR_W{1'b0}};
-      st6_behind_reg    <= st5_test_reg && hist_rsp_valid && hist_rsp_behind;
-    end
-  end
-
-  wire st6_ring = (st6_port_reg == `CRS_PORT_A) || (st6_port_reg == `CRS_PORT_B);
-  wire st6_taken = st6_test_reg && (st6_dirs_reg != 0);
-  wire st6_behind = st6_taken && st6_behind_reg;
-  wire [DIR_W-1:0] st6_found = (st6_taken && !st6_behind_reg) ? (st6_dirs_reg & st6_dup_reg) :
-      {DIR_W{1'b0}};
-  wire [DIR_W-1:0] st6_left = st6_behind ? {DIR_W{1'b0}} : (st6_dirs_reg & ~st6_found);
-  wire st6_dup = st6_taken && !st6_behind && (st6_left == 0);
-
-  reg [NPORTS-1:0] final_mask;
-  reg [RSN_W-1:0] final_reason;
-  reg [LEV_W-1:0] final_ev;
-
-  always @(*) begin
-    final_mask   = st6_mask_reg;
-    final_reason = st6_reason_reg;
-    final_ev     = st6_ev_reg;
-    if (st6_ring) begin
-      final_mask                     = {NPORTS{1'b0}};
-      final_mask[`CRS_PORT_HOST]     = st6_left[`CRS_DIR_HOST];
-      final_mask[`CRS_PORT_INTER]    = st6_left[`CRS_DIR_INTER];
-      final_mask[st6_port_reg^2'b01] = st6_left[`CRS_DIR_FWD];
-      final_mask                     = final_mask & st6_mask_reg;
-      final_ev[L_DUP_FWD+:DIR_W]     = st6_found;
-      if (st6_behind) final_reason = `CRS_RSN_BEHIND;
-      else if (st6_dup) final_reason = `CRS_RSN_DUP;
-    end
-  end
 
   // CLASSIFIER PIPELINE
   crs_lookup_classifier u_classify (
@@ -669,22 +560,22 @@ module crs_lookup (
       .pol_rd_level_p    (pol_rd_level_p),
       .st1_key           (cls_key),
       .st1_len           (st1_op_reg[`CRS_OP_LEN]),
-      .st3_valid         (st3_valid_reg),
+      .st3_valid         (st3_valid),
       .st3_ring          (cls_ring),
-      .st4_valid         (st4_valid_reg),
-      .st4_header        (st4_header_reg),
-      .st4_port          (st4_port_reg),
+      .st4_valid         (st4_valid),
+      .st4_header        (st4_header),
+      .st4_port          (st4_port),
       .st4_egress        (cls_egress),
       .st4_host          (cls_host),
       .st4_skip_dup      (cls_skip_dup),
       .st4_drop          (cls_drop),
       .st4_police        (cls_police),
       .st4_police_ok     (cls_police_ok),
-      .st5_valid         (st5_valid_reg),
-      .st6_valid         (st6_valid_reg),
-      .st6_port          (st6_port_reg),
-      .st6_mask          (final_mask),
-      .st6_reason        (final_reason),
+      .st5_valid         (st5_valid),
+      .st6_valid         (st6_valid),
+      .st6_port          (st6_port),
+      .st6_mask          (st6_mask),
+      .st6_reason        (st6_reason),
       .st6_express       (cls_express),
       .rule_hit_valid    (rule_hit_valid),
       .rule_hit_index    (rule_hit_index),
@@ -694,47 +585,5 @@ module crs_lookup (
       .rule_bytes_len    (rule_bytes_len),
       .ev_cls_drop       (ev_cls_drop)
   );
-
-  // DECISION AND EVENTS
-  reg [      NPORTS-1:0] dec_valid_reg;
-  reg [  `CRS_DEC_W-1:0] dec_data_reg;
-  reg [NPORTS*LEV_W-1:0] ev_port_reg;
-  reg [  `CRS_GEV_W-1:0] ev_global_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dec_valid_reg <= {NPORTS{1'b0}};
-      ev_port_reg   <= {NPORTS * LEV_W{1'b0}};
-      ev_global_reg <= {`CRS_GEV_W{1'b0}};
-    end else begin
-      dec_valid_reg <= {NPORTS{1'b0}};
-      ev_port_reg   <= {NPORTS * LEV_W{1'b0}};
-      if (st6_valid_reg) begin
-        dec_valid_reg[st6_port_reg] <= 1'b1;
-        ev_port_reg[st6_port_reg*LEV_W+:LEV_W] <= final_ev;
-      end
-      ev_global_reg[`CRS_EV_BEHIND]        <= st6_valid_reg && st6_behind;
-      ev_global_reg[`CRS_EV_TWIN_LOSS]     <= hist_ev_twin_loss;
-      ev_global_reg[`CRS_EV_STASH_OVF]     <= hist_ev_stash_ovf;
-      ev_global_reg[`CRS_EV_NODE_REFUSED]  <= node_refused;
-      ev_global_reg[`CRS_EV_PROXY_REFUSED] <= proxy_refused;
-      ev_global_reg[`CRS_EV_NO_TARGET]     <= st6_valid_reg && st6_no_target_reg;
-      ev_global_reg[`CRS_EV_SUP_RX]        <= side_grant[0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (st6_valid_reg) begin
-      dec_data_reg[`CRS_DEC_MASK]    <= final_mask;
-      dec_data_reg[`CRS_DEC_EXPRESS] <= cls_express;
-      dec_data_reg[`CRS_DEC_SEQ]     <= st6_seq_reg;
-      dec_data_reg[`CRS_DEC_REASON]  <= (final_mask != 0) ? `CRS_RSN_NONE : final_reason;
-    end
-  end
-
-  assign dec_valid = dec_valid_reg;
-  assign dec_data  = dec_data_reg;
-  assign ev_port   = ev_port_reg;
-  assign ev_global = ev_global_reg;
 
 endmodule

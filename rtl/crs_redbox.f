@@ -13,6 +13,8 @@ rtl/crs_classifier.v
 rtl/crs_policer.v
 rtl/crs_lookup_classifier.v
 rtl/crs_lookup_tables.v
+rtl/crs_lookup_stage.v
+rtl/crs_lookup_decision.v
 rtl/crs_lookup.v
 rtl/crs_xbar.v
 rtl/crs_egress_queue_pages.v
