@@ -36,7 +36,8 @@ Units
      - packing, parse window, tag, path and size checks, length prediction, ingress buffer, launch
        into the crossbar, end-of-frame status
    * - Lookup engine
-     - ``crs_lookup``
+     - ``crs_lookup``, ``crs_lookup_arb``, ``crs_lookup_stage``, ``crs_lookup_decision``,
+       ``crs_lookup_rules``
      - op arbitration, fixed pipeline, fixed rules, mode and reboot interval, sequence counters
    * - Classifier
      - ``crs_lookup_classifier``, ``crs_classifier``, ``crs_policer``
@@ -76,15 +77,22 @@ end-of-frame op after ``tlast``. Two more requesters sit beside the ports: the s
 with one supervision op per good supervision frame, and the register slave with one table read per
 ``TBL_CMD`` write. The lookup engine issues at most one op every other cycle. Ring and interlink
 header ops come first (round-robin among the three), then the host header op, then one round-robin
-among the end-of-frame ops, the supervision op and the table read. A header op issued at cycle ``c``
+among the end-of-frame ops, the supervision op and the table read.
+
+The arbiter (``crs_lookup_arb``) decides from the requests and op kinds it registered in the cycle
+before, and never from the requests of the same cycle. No path therefore runs from a requester's
+``valid`` to its ``ready``, which the unit-by-unit port budgets need. Every requester holds its op
+until it is taken, and the cycle after a grant is never an issue slot, so a registered request is
+still presented when it wins. An op raised in an issue slot is seen in the cycle after it and waits
+for the next slot, which adds up to two cycles to every issue wait. A header op issued at cycle ``c``
 hands its wanted directions to the history at ``c + 4``, gets the history result at ``c + 5`` and
 returns its decision to the ingress at exactly ``c + 7``. Op and decision formats are in
 ``rtl/crs_defs.vh``.
 
 The four ports raise at most eight ops per minimum frame time (224 cycles) between them. A table
-read therefore waits for at most the op in flight, the headers that arrive meanwhile and one turn
-of the five other requesters at its own priority, about 25 cycles, which is far inside the 200
-cycles the register slave allows.
+read therefore waits for at most the slot it is raised in, the op in flight, the headers that arrive
+meanwhile and one turn of the five other requesters at its own priority, about 27 cycles, which is
+far inside the 200 cycles the register slave allows.
 
 The end-of-frame op carries the frame's status and length, and the outputs that refused the frame
 at admission (``CRS_OP_REFUSED``). Each egress queue answers every first word with an admission
@@ -116,6 +124,10 @@ Lookup pipeline
      - decision, events and frame record registered, policer debit
    * - 7
      - decision at the ingress
+
+``crs_lookup`` holds stages 0 to 3 and the tables, history and classifier. ``crs_lookup_decision``
+holds stages 4 to 6 with the fixed rules (``crs_lookup_rules``). The frame fields that stages 3 and
+4 only pass on are one register set (``crs_lookup_stage``), instantiated once for each stage.
 
 Supervision ops and table reads go down the same stages without a decision. A supervision op reads
 the node table on its TLV 23 MAC in stage 1 and writes in stage 3 like a ring end-of-frame op. It
@@ -491,11 +503,11 @@ of one normal frame in ``theta_out`` include that overhead.
 The specification gives a frame 48 cycles from its byte 23 to be queued when it cuts through, and
 96 cycles from its last byte when it is held. Both are about twice the pipeline's worst case:
 
-* Cut-through. The header op is raised 2 cycles after byte 23, waits at most 8 cycles for its turn
-  (the op in flight and three header ops ahead of a host op), and its decision reaches the ingress 7
-  cycles after issue. The first word then waits at most 3 cycles for its slot and passes the
-  ingress and crossbar registers, and the frame joins in the cycle the word arrives, 22 cycles
-  after byte 23 at most.
+* Cut-through. The header op is raised 2 cycles after byte 23, waits at most 10 cycles for its turn
+  (the slot it is raised in, the op in flight and three header ops ahead of a host op), and its
+  decision reaches the ingress 7 cycles after issue. The first word then waits at most 3 cycles for
+  its slot and passes the ingress and crossbar registers, and the frame joins in the cycle the word
+  arrives, 24 cycles after byte 23 at most.
 * Held. An input sends one word to one output every four cycles from the decision on. Behind a
   host that sends a byte per cycle the last word therefore leaves as long after the last byte as
   the decision came after byte 0, at most 23 + 17 cycles, and joins 5 cycles later, 45 cycles after
@@ -555,13 +567,14 @@ engine.
   neither can happen on a ring input under the arbitration rules.
 * The receiver queue cannot fill, so no op is dropped. A ring input runs at line rate, so a
   supervision frame (60 bytes or more) ends at least 224 cycles after the previous frame on that
-  input. The merged op is taken by the lookup within 64 cycles, because it waits at most for the op
-  in flight, the few headers that arrive meanwhile, one turn of the five other requesters at its
-  priority, and a node write buffer that drains in every cycle without a node read. An op therefore
-  leaves its receiver queue within two such waits (130 cycles), and a push finds at most one op
-  queued. Bound checkers assert the 64-cycle and 160-cycle waits and the room at every push. A
-  formal check of the 64-cycle wait, bounded at depth 68, sits beside the header check in
-  ``formal/issue/crs_issue.sby`` (task ``sup``), and the 160-cycle wait is asserted in simulation only.
+  input. The merged op is taken by the lookup within 66 cycles, because it waits at most for the
+  slot it is raised in, the op in flight, the few headers that arrive meanwhile, one turn of the
+  five other requesters at its priority, and a node write buffer that drains in every cycle without
+  a node read. An op therefore leaves its receiver queue within two such waits (134 cycles), and a
+  push finds at most one op queued. Bound checkers assert the 66-cycle and 160-cycle waits and the
+  room at every push. A formal check of the 66-cycle wait, bounded at depth 70, sits beside the
+  header check in ``formal/issue/crs_issue.sby`` (task ``sup``), and the 160-cycle wait is asserted
+  in simulation only.
 
 .. list-table::
    :header-rows: 1
@@ -609,7 +622,7 @@ target.
    * - capture and request
      - 2
    * - arbitration wait
-     - 6
+     - 8
    * - issue to decision back at the ingress
      - 7
    * - crossbar slot wait and register
@@ -619,7 +632,7 @@ target.
    * - editor to first output byte
      - 3
    * - margin
-     - 7
+     - 5
 
 Registers
 ---------
@@ -735,33 +748,36 @@ from the pipeline as follows, and the larger ones leave room for arbitration wai
   before the read was accepted, and none that a unit registers two cycles after it or later.
 * Outputs (4 cycles). The editor registers ``TX_FRAMES``, ``TX_ERR`` and ``PRED_MISMATCH`` in the
   cycle after the last beat is accepted, so a read accepted two cycles after the beat includes them.
-* Header (64 cycles). A header op issues at most 38 cycles after byte 23, because its policer
-  check two cycles after issue falls within 40, and its events leave the lookup 7 cycles after
-  issue (``RX_FRAMES`` leaves the ingress one cycle later), so a read accepted 47 cycles after byte
+* Header (64 cycles). A header op issues at most 40 cycles after byte 23, because its policer
+  check two cycles after issue falls within 42, and its events leave the lookup 7 cycles after
+  issue (``RX_FRAMES`` leaves the ingress one cycle later), so a read accepted 49 cycles after byte
   23 includes them.
 * Queue drops (64 cycles). An egress answers admission one cycle after the first word arrives, at
   most 48 cycles after byte 23, and registers the drop with the answer, so a read accepted 50
   cycles after byte 23 includes it.
-* End of frame (96 cycles). An end op issues at most 56 cycles after the cycle that follows the
-  last beat, because its debit six cycles after issue falls within 64 cycles of the beat. Its
+* End of frame (96 cycles). An end op issues at most 58 cycles after the cycle that follows the
+  last beat, because its debit six cycles after issue falls within 66 cycles of the beat. Its
   events (``RULE_BYTES``, ``STASH_OVF``, ``TWIN_LOSS`` and ``NODE_REFUSED``) leave the lookup at most
-  six cycles after issue, so a read accepted 64 cycles after the last beat includes them. The
+  six cycles after issue, so a read accepted 66 cycles after the last beat includes them. The
   ingress registers ``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_TRUNC`` and ``RX_RUNT`` two cycles after
   the beat.
 * Supervision ops (256 cycles). A receiver queues the op two cycles after the last beat. The op
-  leaves the queue within 160 cycles and is issued within 64 more (``a_queue_wait`` and
+  leaves the queue within 160 cycles and is issued within 66 more (``a_queue_wait`` and
   ``a_issue_wait``), and ``SUP_RX`` leaves the lookup one cycle and ``NODE_REFUSED`` five cycles
-  after issue, so a read accepted 232 cycles after the last beat includes both.
+  after issue, so a read accepted 234 cycles after the last beat includes both.
 
-The two issue bounds, 38 cycles for a header op from its byte 23 and 56 cycles for an end op from
+The two issue bounds, 40 cycles for a header op from its byte 23 and 58 cycles for an end op from
 the cycle after its last beat, are asserted on every input by ``a_header_issue`` and ``a_eof_issue``
-in ``crs_ingress_checker``. A host header op can wait behind its own previous end op, which is the
-longest case, and a ring end op waits for room in the node write buffer. ``make formal`` checks the
-header bound on the arbiter as built, with the ingress op queues, the admission results and the write
-buffer room replaced by assumptions (see the test plan, Issue wait check). The check is bounded at
-depth 50, and the end op bound is not decided within the time of the target, so neither bound is
-proved. Under the check's assumptions an end op can wait 53 cycles, which leaves 3 cycles of the
-56.
+in ``crs_ingress_checker``. Each includes the two cycles that an op raised in an issue slot waits
+because the arbiter grants from registered requests. A host header op can wait behind its own
+previous end op, which is the longest case, and a ring end op waits for room in the node write
+buffer. ``make formal`` checks the header bound on the arbiter as built, with the ingress op
+queues, the admission results and the write buffer room replaced by assumptions (see the test plan,
+Issue wait check). The check is bounded at depth 52, and the end op bound is not decided within
+the time of the target, so neither bound is proved. The check's assumptions are weaker than the
+specification's port environment, and under them an end op can wait 57 cycles within depth 60,
+with this arbiter and with the one that granted from the requests of the same cycle. Whether the
+block can reach that is not known, so the end op bound rests on simulation alone.
 
 Interrupts
 ~~~~~~~~~~

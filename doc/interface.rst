@@ -397,8 +397,8 @@ debit of that policer sets the buckets full, less the debit.
   discard subtracts ``w`` from both levels at its end, good or bad. A twin discarded as a duplicate in
   every direction, or a frame dropped for any other reason, subtracts nothing.
 
-The phase of the refill is free. A frame's check takes place within 40 cycles after its byte 23 is
-accepted, and its debit within 64 cycles after its last byte, so a level seen from the ports is known
+The phase of the refill is free. A frame's check takes place within 42 cycles after its byte 23 is
+accepted, and its debit within 66 cycles after its last byte, so a level seen from the ports is known
 to within one refill and the ops still on their way.
 
 Each input issues a frame's end before its next header, so at most one passed frame per input is
@@ -496,8 +496,8 @@ update lies further in the past than its own. A move keeps both entries' windows
 entry from the ways takes the stash slot that was left. A move never overwrites and is not counted.
 A stash entry whose four candidates are live and younger than itself therefore stays in the stash.
 
-A frame's header test takes place within 40 cycles after its byte 23 is accepted, and its commit or
-clear within 64 cycles after its last byte, like the policer check and debit of the same frame.
+A frame's header test takes place within 42 cycles after its byte 23 is accepted, and its commit or
+clear within 66 cycles after its last byte, like the policer check and debit of the same frame.
 
 Each header and end-of-frame op has one time, the number of ticks up to and including the second
 cycle after it issues. It measures every age against that time and stamps what it writes with it.

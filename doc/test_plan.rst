@@ -84,6 +84,9 @@ Features and their tests
        over)
    * - host supervision frames to A and B only (Host frames)
      - ``lookup host_sup``
+   * - op issue from requests registered a cycle earlier
+     - ``lookup issue_phase`` (every requester raised in every phase of the issue slots, never
+       granted in the cycle it is raised, granted within two cycles when the engine is idle)
    * - egress queues (Egress queues)
      - ``top quota_three_max``, ``top line_rate_all``, ``top random_dense``, ``top host_stall``,
        ``top oversize_class``, ``top line_rate_pairs``, ``top line_rate_twins``,
@@ -316,41 +319,56 @@ free inputs under the assumptions below.
      - Task
      - Result
      - Concurrent SVA
-   * - a header op issues within 38 cycles of its push
+   * - a header op issues within 40 cycles of its push
      - ``header``
-     - holds to depth 50, bounded, in ``make formal``
+     - holds to depth 52, bounded, in ``make formal``
      - ``a_header_issue``
-   * - an end op issues within 56 cycles of its push
+   * - an end op issues within 58 cycles of its push
      - ``eof``
-     - not decided, the solver did not finish step 58 (the first at which the bound can fail) of
-       depth 62 within 400 s, so the task is not in ``make formal``
+     - not decided within the time of ``make formal``, so the task is not in it (see below)
      - ``a_eof_issue``
-   * - the merged supervision op is taken within 64 cycles
+   * - the merged supervision op is taken within 66 cycles
      - ``sup``
-     - holds to depth 68, bounded, in ``make formal``
+     - holds to depth 70, bounded, in ``make formal``
      - ``a_issue_wait``
+   * - no grant finds its op withdrawn, because the arbiter grants from the requests of the cycle
+       before
+     - every task
+     - holds to the task's depth
+     - ``a_ready_with_valid``, ``a_sup_ready_with_valid``, ``a_tbl_ready_with_valid``
 
 A bounded run from reset can fail a wait bound only at a depth past the bound, so each depth is
 chosen above its bound, and only tasks that finish within the 420-second time-out are in
-``make formal``. The ``header`` task took 39 s and the ``sup`` task 56 s of wall time on a shared
-machine, and ``make formal`` runs them one after the other beside the history tasks. Copies of the
-harness with a lowered bound show that each checked property can fail. A header bound of 24 fails at
-step 49 and one of 26 holds to depth 50, so the longest header wait the check reaches is 25 or 26
-cycles. A supervision bound of 30 fails at step 33, and a bound of 44 was not decided in 400 s. End
-op bounds of 30, 44 and 52 fail at steps 32, 46 and 54, so an end op can wait 53 cycles within
-depth 56 under these assumptions, 3 cycles short of the bound. In those traces the op waits for its
-admission results and then for room that the other ring's end op and the supervision op take in
-turn. The 8-cycle room assumption is therefore what decides the end op bound. The receiver queue wait (``a_queue_wait``, 160
-cycles) and the room at every push need a depth past 224 cycles and are not checked. An ``abc pdr``
-run of an earlier form of the harness did not converge in 400 s, so nothing here is proved unbounded.
+``make formal``. The ``header`` task took 42 s and the ``sup`` task about 130 s of wall time on a
+loaded shared machine, and ``make formal`` runs them one after the other beside the history tasks.
+
+Copies of the harness with a lowered bound show that each checked property can fail, and that the
+waits the check reaches grow with its depth:
+
+* A header bound of 24 fails at step 49, and bounds of 25 and 26 hold to depth 50. A bound of 27
+  fails at step 52 of depth 60, with this arbiter and with the one before it, which granted from
+  the requests of the same cycle. The 40-cycle bound is therefore checked only as far as depth 52.
+* A supervision bound of 30 fails at step 33.
+* End op bounds of 54 and 56 fail at steps 56 and 58, so under these assumptions an end op can wait
+  57 cycles within depth 60. The arbiter before the change fails a bound of 56 at step 58 as well.
+  A bound of 58 at depth 62 was not decided in 400 s (the solver finished step 59). In these
+  traces the op waits for room that the other ring's end op and the supervision op take in turn,
+  while header ops and back-to-back table reads take the slots between. The 8-cycle room
+  assumption, ports that take a byte in every cycle and table reads without a gap are weaker than
+  the specification's environment. We have not checked whether the block can reach such a wait,
+  and nothing here bounds the end op wait.
+
+The receiver queue wait (``a_queue_wait``, 160 cycles) and the room at every push need a depth past
+224 cycles and are not checked. An ``abc pdr`` run of an earlier form of the harness did not converge
+in 400 s, so nothing here is proved unbounded.
 
 Policers and the express bound
 ------------------------------
 
 The model keeps each policer as a continuous bucket in 2^-16 bytes. The design refills every 32
 cycles at a phase of its own and checks and debits a few cycles after the bytes the testbench sees,
-so the model calls a check only when the level is clear of that band (one refill, plus 40 cycles of
-refill and any debit within 64 cycles of the check). A check inside the band fails the test, because
+so the model calls a check only when the level is clear of that band (one refill, plus 42 cycles of
+refill and any debit within 66 cycles of the check). A check inside the band fails the test, because
 its outcome cannot be predicted. The policer tests therefore send their frames on a fixed period
 chosen so that levels alternate well clear of zero, and the period walks the ops across every
 refill phase. ``POL_LEVEL_C`` and ``POL_LEVEL_P`` are read back against the same band.

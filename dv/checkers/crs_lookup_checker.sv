@@ -50,7 +50,7 @@ module crs_lookup_checker (
   localparam int NPORTS = `CRS_NPORTS;
   localparam int OP_W = `CRS_OP_W;
   localparam int DEC_AT = `CRS_LK_DEC_AT;
-  localparam int FAST_WAIT = 6;  // the slot it is raised in, then the two other ring or interlink headers
+  localparam int FAST_WAIT = 6;  // its own slot, then two other ring or interlink headers
   localparam int BUF_DEPTH = 4;
 
   default clocking cb @(posedge clk);

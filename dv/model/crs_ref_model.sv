@@ -243,8 +243,8 @@ module crs_ref_model;
   // called and is counted in police_ambiguous, which fails the test.
   localparam longint PEAK_DEPTH = 1566;
   localparam longint REFILL_CYCLES = 32;
-  localparam longint HEADER_SLACK = 40;  // byte 23 to the policer check
-  localparam longint END_SLACK = 64;  // tlast to the debit
+  localparam longint HEADER_SLACK = 42;  // byte 23 to the policer check
+  localparam longint END_SLACK = 66;  // tlast to the debit
   localparam longint ONE_BYTE = 65536;
 
   longint      pol_sigma           [RULES];

@@ -1280,11 +1280,11 @@ task automatic test_express_priority();
   end
 endtask
 
-// A check between 40 and 140 cycles from now can be called, and goes the same way throughout
+// A check between 42 and 140 cycles from now can be called, and goes the same way throughout
 function automatic bit police_callable(int rule);
   bit pass_early;
   bit pass_late;
-  if (!u_model.police_clear(rule, cycle + 40, pass_early)) return 0;
+  if (!u_model.police_clear(rule, cycle + 42, pass_early)) return 0;
   if (!u_model.police_clear(rule, cycle + 140, pass_late)) return 0;
   return pass_early == pass_late;
 endfunction
