@@ -1262,6 +1262,83 @@ module crs_lookup_tb;
     repeat (100) @(negedge clk);
   endtask
 
+  // ISSUE PHASE
+  // Requests are raised in every phase of the issue slots, one at a time. None may be granted in
+  // the cycle it is raised, and an idle engine grants it within two cycles.
+  localparam int IDLE_ISSUE_MAX = 2;
+
+  task automatic check_wait(string what, int waited);
+    if (waited == 0) fail($sformatf("%s granted in the cycle it was raised", what));
+    if (waited > IDLE_ISSUE_MAX)
+      fail($sformatf("%s waited %0d cycles on an idle engine", what, waited));
+  endtask
+
+  task automatic timed_op(int port, logic [OP_W-1:0] op);
+    int waited = 0;
+    @(negedge clk);
+    op_valid[port] = 1'b1;
+    op_data[port*OP_W+:OP_W] = op;
+    forever begin
+      #1;
+      if (op_ready[port]) break;
+      @(negedge clk);
+      waited++;
+    end
+    check_wait($sformatf("op on port %0d", port), waited);
+    @(negedge clk);
+    op_valid[port] = 1'b0;
+  endtask
+
+  task automatic test_issue_phase();
+    logic [47:0] node = 48'h02_00_00_00_03_00;
+    logic [47:0] source;
+    int waited;
+
+    for (int phase = 0; phase < 4; phase++) begin
+      for (int port = 0; port < NPORTS; port++) begin
+        repeat (phase + 4) @(negedge clk);
+        source = port == `CRS_PORT_HOST ? OWN_MAC : node + 48'(port);
+        got_decision[port] = 1'b0;
+        timed_op(port, make_op(0, FAR_MAC, source, 16'(phase), 16'h0800, port < 2));
+        repeat (`CRS_LK_DEC_AT + 2) @(negedge clk);
+        if (!got_decision[port]) fail($sformatf("no decision on port %0d", port));
+        repeat (phase) @(negedge clk);
+        timed_op(port, make_op(1, FAR_MAC, source, 16'(phase), 16'h0800, port < 2));
+      end
+
+      repeat (phase + 4) @(negedge clk);
+      sup_op_valid = 1'b1;
+      sup_op_data = '0;
+      sup_op_data[`CRS_SUP_NODE] = node;
+      waited = 0;
+      forever begin
+        #1;
+        if (sup_op_ready) break;
+        @(negedge clk);
+        waited++;
+      end
+      check_wait("supervision op", waited);
+      @(negedge clk);
+      sup_op_valid = 1'b0;
+
+      repeat (phase + 4) @(negedge clk);
+      tbl_req_valid = 1'b1;
+      tbl_req_table = `CRS_TBL_NODE;
+      tbl_req_slot = '0;
+      waited = 0;
+      forever begin
+        #1;
+        if (tbl_req_ready) break;
+        @(negedge clk);
+        waited++;
+      end
+      check_wait("table read", waited);
+      @(negedge clk);
+      tbl_req_valid = 1'b0;
+      while (!tbl_rsp_valid) @(negedge clk);
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sup_learn";
@@ -1306,6 +1383,7 @@ module crs_lookup_tb;
       "walk_marks": test_walk_marks();
       "walk_race":  test_walk_race();
       "walk_swap":  test_walk_swap();
+      "issue_phase": test_issue_phase();
       default:      fail("unknown test");
     endcase
     repeat (20) @(negedge clk);
