@@ -1297,7 +1297,7 @@ module crs_lookup_tb;
     for (int phase = 0; phase < 4; phase++) begin
       for (int port = 0; port < NPORTS; port++) begin
         repeat (phase + 4) @(negedge clk);
-        source = port == `CRS_PORT_HOST ? OWN_MAC : node + 48'(port);
+        source = port == int'(`CRS_PORT_HOST) ? OWN_MAC : node + 48'(port);
         got_decision[port] = 1'b0;
         timed_op(port, make_op(0, FAR_MAC, source, 16'(phase), 16'h0800, port < 2));
         repeat (`CRS_LK_DEC_AT + 2) @(negedge clk);
