@@ -776,7 +776,7 @@ queues, the admission results and the write buffer room replaced by assumptions 
 Issue wait check). The check is bounded at depth 52, and the end op bound is not decided within
 the time of the target, so neither bound is proved. The check's assumptions are weaker than the
 specification's port environment, and under them an end op can wait 57 cycles within depth 60,
-with this arbiter and with the one that granted from the requests of the same cycle. Whether the
+with this arbiter and with one that grants from the requests of the same cycle. Whether the
 block can reach that is not known, so the end op bound rests on simulation alone.
 
 Interrupts

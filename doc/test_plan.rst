@@ -346,17 +346,17 @@ Copies of the harness with a lowered bound show that each checked property can f
 waits the check reaches grow with its depth:
 
 * A header bound of 24 fails at step 49, and bounds of 25 and 26 hold to depth 50. A bound of 27
-  fails at step 52 of depth 60, with this arbiter and with the one before it, which granted from
-  the requests of the same cycle. The 40-cycle bound is therefore checked only as far as depth 52.
+  fails at step 52 of depth 60, with this arbiter and with one that grants from the requests of
+  the same cycle. The 40-cycle bound is therefore checked only as far as depth 52.
 * A supervision bound of 30 fails at step 33.
 * End op bounds of 54 and 56 fail at steps 56 and 58, so under these assumptions an end op can wait
-  57 cycles within depth 60. The arbiter before the change fails a bound of 56 at step 58 as well.
-  A bound of 58 at depth 62 was not decided in 400 s (the solver finished step 59). In these
-  traces the op waits for room that the other ring's end op and the supervision op take in turn,
-  while header ops and back-to-back table reads take the slots between. The 8-cycle room
-  assumption, ports that take a byte in every cycle and table reads without a gap are weaker than
-  the specification's environment. We have not checked whether the block can reach such a wait,
-  and nothing here bounds the end op wait.
+  57 cycles within depth 60. An arbiter that grants from the requests of the same cycle fails a
+  bound of 56 at step 58 as well. A bound of 58 at depth 62 was not decided in 400 s (the solver
+  finished step 59). In these traces the op waits for room that the other ring's end op and the
+  supervision op take in turn, while header ops and back-to-back table reads take the slots
+  between. The 8-cycle room assumption, ports that take a byte in every cycle and table reads
+  without a gap are weaker than the specification's environment. We have not checked whether the
+  block can reach such a wait, and nothing here bounds the end op wait.
 
 The receiver queue wait (``a_queue_wait``, 160 cycles) and the room at every push need a depth past
 224 cycles and are not checked. An ``abc pdr`` run of an earlier form of the harness did not converge
