@@ -503,7 +503,7 @@ preamble, FCS and gap after every frame, and even an output with no gap has 64 s
 224 of a 60-byte frame at line rate. The express bound covers them as well, because the 1,566 bytes
 of one normal frame in ``theta_out`` include that overhead.
 
-The specification gives a frame 48 cycles from its byte 23 to be queued when it cuts through, and
+The specification gives a frame 50 cycles from its byte 23 to be queued when it cuts through, and
 96 cycles from its last byte when it is held. Both are about twice the pipeline's worst case:
 
 * Cut-through. The header op is raised 2 cycles after byte 23, waits at most 10 cycles for its turn
@@ -766,7 +766,7 @@ from the pipeline as follows, and the larger ones leave room for arbitration wai
   issue (``RX_FRAMES`` leaves the ingress one cycle later), so a read accepted 49 cycles after byte
   23 includes them.
 * Queue drops (64 cycles). An egress answers admission one cycle after the first word arrives, at
-  most 48 cycles after byte 23, and registers the drop with the answer, so a read accepted 50
+  most 50 cycles after byte 23, and registers the drop with the answer, so a read accepted 52
   cycles after byte 23 includes it.
 * End of frame (96 cycles). An end op issues at most 58 cycles after the cycle that follows the
   last beat, because its debit six cycles after issue falls within 66 cycles of the beat. Its

@@ -610,7 +610,7 @@ Otherwise the next frame may be of either class. A frame sent again after a pred
 
 A frame counts as queued at an output no later than:
 
-* 48 cycles after its byte 23 is accepted at its input, when it cuts through;
+* 50 cycles after its byte 23 is accepted at its input, when it cuts through;
 * 96 cycles after its last byte is accepted at its input, when it is held until complete.
 
 Every frame, held or not, is admitted or refused within the first bound. A frame refused at

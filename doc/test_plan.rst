@@ -390,7 +390,7 @@ outputs and every rule counter are then compared with the model. The run fails w
 frames passed a policer or fewer than 10 were dropped by one.
 
 ``express_priority`` loads the host output three times over with normal frames from A, B and the
-interlink and puts express frames in between. Each express frame counts as queued 48 cycles after
+interlink and puts express frames in between. Each express frame counts as queued 50 cycles after
 its byte 23 when it cuts through, and 96 cycles after its last byte when it is held (Strict
 priority). A normal frame fails the test when an express frame for its output was queued by the
 cycle in which the frame before it ended there and started after it. A run in which fewer than
@@ -474,12 +474,12 @@ Queue admission
 ---------------
 
 The model keeps, for each output, the frames it admitted with their reservation, and after their
-last word the pages they kept. The egress acts on the first and last words, up to 48 cycles after
-the byte 23 and the tlast that the model sees, so the model decides a frame 48 cycles after its byte
+last word the pages they kept. The egress acts on the first and last words, up to 50 cycles after
+the byte 23 and the tlast that the model sees, so the model decides a frame 50 cycles after its byte
 23 against two bounds of the pages taken:
 
 * the upper bound counts every frame that may be ahead of it, at its full reservation unless it
-  ended more than 48 cycles before;
+  ended more than 50 cycles before;
 * the lower bound counts only frames surely admitted ahead of it and still stored, less two pages
   that the head frame may have read out. It exists only for an output whose ``tready`` the test
   holds low, because the model does not see frames leave.

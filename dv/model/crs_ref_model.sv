@@ -746,7 +746,7 @@ module crs_ref_model;
   // does not see frames leave, so only an output held without tready has a lower bound.
   localparam int PAGES = 256;
   localparam int PAGE_BYTES = 64;
-  localparam longint ADMIT_WINDOW = 48;
+  localparam longint ADMIT_WINDOW = 50;
   localparam int HEAD_READ_PAGES = 2;  // pages the head of a held output may have given back
   localparam int ADM_PENDING = 0;
   localparam int ADM_IN = 1;

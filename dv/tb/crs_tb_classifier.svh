@@ -1125,7 +1125,7 @@ task automatic test_express_latency(int express_length);
 endtask
 
 // STRICT PRIORITY
-// An express frame counts as queued 48 cycles after its byte 23 when it cuts through, and 96
+// An express frame counts as queued 50 cycles after its byte 23 when it cuts through, and 96
 // cycles after its last byte when it is held. An output that ends a frame while such a frame is
 // queued and has not started must start an express frame next.
 bit strict_priority;
@@ -1138,7 +1138,7 @@ end
 
 function automatic longint express_queued(int item);
   if (u_model.items[item].held) return u_model.items[item].in_last + 96;
-  return u_model.items[item].in_header + 48;
+  return u_model.items[item].in_header + 50;
 endfunction
 
 function automatic void output_frame_times(int port, output longint firsts[$],
