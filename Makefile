@@ -16,7 +16,7 @@ export BUILD_JOBS TEST_JOBS TEST_TIMEOUT MUTANT_JOBS PYTHON
 RTL_LIST ?= rtl/$(TOP).f
 RTL_FLAGS := -Irtl -f $(RTL_LIST)
 
-.PHONY: all lint elab test coverage mutants mutants-draw formal model syn-copy synth pnr gates gates-top clean
+.PHONY: all lint elab test coverage mutants mutants-draw formal model placement syn-copy synth pnr gates gates-top clean
 
 all: lint elab test
 
@@ -94,6 +94,12 @@ model:
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# PLACEMENT STUDY
+# Places named and random source populations in the history, node and proxy tables with the
+# specification's hash and rules, and fails on a history stash overwrite or a refused entry.
+placement:
+	$(PYTHON) dv/model/crs_placement.py
 
 # SYNTHESIS AND LAYOUT
 # The flow runs on a copy of the sources in build/syn, never in the repository.
