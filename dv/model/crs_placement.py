@@ -19,43 +19,39 @@ STUDY_COUNT = 1000
 
 
 # TABLE HASH
-def row_mask(way, bit):
-    x = (72 + 0x9E3779B97F4A7C15 * (64 * way + bit + 1)) & MASK64
-    x = ((x ^ (x >> 30)) * 0xBF58476D1CE4E5B9) & MASK64
-    x = ((x ^ (x >> 27)) * 0x94D049BB133111EB) & MASK64
-    x = x ^ (x >> 31)
-    return x & MAC_MASK
+ROUNDS = 4
+SBOX = [0xC, 0x5, 0x6, 0xB, 0x9, 0x0, 0xA, 0xD, 0x3, 0xE, 0xF, 0x8, 0x4, 0x7, 0x1, 0x2]
+ROUND_KEYS = [((r + 1) * 0x9E3779B97F4A7C15 & MASK64) & MAC_MASK for r in range(ROUNDS)]
+BYTE_SBOX = [SBOX[value >> 4] << 4 | SBOX[value & 0xF] for value in range(256)]
 
 
-# Every row bit is a parity of the MAC, so each way's row is the XOR of one table entry per MAC byte
-def byte_tables(row_bits):
-    tables = []
-    for way in range(WAYS):
-        masks = [row_mask(way, bit) for bit in range(row_bits)]
-        per_byte = []
-        for position in range(6):
-            entries = []
-            for value in range(256):
-                shifted = value << (8 * position)
-                entries.append(sum((((mask & shifted).bit_count() & 1) << bit) for bit, mask in enumerate(masks)))
-            per_byte.append(entries)
-        tables.append(per_byte)
-    return tables
+def rotl(x, k):
+    return (x << k | x >> (48 - k)) & MAC_MASK
+
+
+def mix(mac):
+    x = mac
+    for key in ROUND_KEYS:
+        x ^= key
+        x = int.from_bytes(bytes(BYTE_SBOX[byte] for byte in x.to_bytes(6, "big")), "big")
+        x = x ^ rotl(x, 7) ^ rotl(x, 22)
+    return x
+
+
+# The three tables share one mix per MAC, kept for the population being placed
+mixed = {}
 
 
 class TableHash:
     def __init__(self, row_bits):
-        self.row_bits = row_bits
-        self.tables = byte_tables(row_bits)
+        self.row_mask = (1 << row_bits) - 1
 
     def rows(self, mac):
-        result = []
-        for per_byte in self.tables:
-            row = 0
-            for position in range(6):
-                row ^= per_byte[position][(mac >> (8 * position)) & 0xFF]
-            result.append(row)
-        return tuple(result)
+        x = mixed.get(mac)
+        if x is None:
+            x = mix(mac)
+            mixed[mac] = x
+        return tuple(x >> (8 * way) & self.row_mask for way in range(WAYS))
 
 
 # HASHED TABLE
@@ -157,7 +153,8 @@ def distinct_rows(table_hash, macs):
 
 
 # NAMED POPULATIONS
-# Each is built in its insert order. The node and proxy tables take the first 256 and 512.
+# Each is built in its insert order, as the benches build them (crs_table_hash_pkg). The node and
+# proxy tables take the first 256 and 512 members.
 RING_NODE_BASE = 0x02_4E_00_00_00_00
 RING_PROXY_BASE = 0x02_60_00_00_00_00
 GRID_BASE = 0x02_70_00_00_00_00
@@ -224,12 +221,12 @@ def random_population(count):
 
 NAMED = [
     ("ring_768", ring_768),
-    ("grid 12 x 64", grid_blocks),
-    ("grid 64 x 12", grid_nodes),
+    ("grid_blocks", grid_blocks),
+    ("grid_nodes", grid_nodes),
     ("sequential", sequential),
-    ("stride 2", strided(2)),
-    ("stride 16", strided(16)),
-    ("stride 256", strided(256)),
+    ("stride_2", strided(2)),
+    ("stride_16", strided(16)),
+    ("stride_256", strided(256)),
     ("random", random_population),
 ]
 
@@ -263,6 +260,7 @@ def run_named(hashes, failures):
     print("%-14s %-19s %-19s %5s %5s %7s %7s" % ("population", "history rows used", "distinct rows", "stash", "over", "node", "proxy"))
     print("%-14s %-19s %-19s %5s %5s %7s %7s" % ("", "per way", "per way", "high", "write", "refused", "refused"))
     for name, build in NAMED:
+        mixed.clear()
         macs = build(SOURCES)
         history = place(hashes["history"], macs, None, True)
         node = place(hashes["node"], build(NODE_ENTRIES), NODE_ENTRIES, False)
@@ -286,6 +284,7 @@ def run_study(label, seed_name, build, count, hashes, failures):
     node_refused = []
     proxy_refused = []
     for index in range(count):
+        mixed.clear()
         macs, shape = build(generator)
         history = place(hashes["history"], macs, None, True)
         high_water[history.high_water] += 1
