@@ -950,6 +950,7 @@ module crs_ref_model;
     history_unsure.delete();
     history_stamp.delete();
     history_overwrites = 0;
+    hist_stash_high = 0;
     hist_slot.delete();
     foreach (hist_stash_used[i]) hist_stash_used[i] = 0;
     foreach (refused_header[o]) begin
@@ -1208,6 +1209,7 @@ module crs_ref_model;
 
   bit [31:0] history_rows[bit [47:0]];
   int history_overwrites;
+  int hist_stash_high;  // most live stash entries after an exact insert
 
   function automatic bit [31:0] history_set(bit [47:0] source);
     bit [31:0] rows;
@@ -1313,6 +1315,14 @@ module crs_ref_model;
     end
     hist_stash[target] = displaced;
     hist_stash_used[target] = 1;
+    if (hist_stash_fill() > hist_stash_high) hist_stash_high = hist_stash_fill();
+  endfunction
+
+  function automatic int hist_stash_fill();
+    int fill;
+    fill = 0;
+    foreach (hist_stash_used[i]) if (hist_stash_used[i] && hist_live(hist_stash[i])) fill++;
+    return fill;
   endfunction
 
   // Where the model holds an entry: a way slot key, 1024 + a stash slot, or -1

@@ -951,12 +951,13 @@ module crs_tb;
   `include "crs_tb_corners.svh"
   `include "crs_tb_walk.svh"
   `include "crs_tb_bounds.svh"
+  `include "crs_tb_placement.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 10;
+  localparam int TEST_GROUPS = 11;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -980,6 +981,7 @@ module crs_tb;
   `CRS_TB_TEST_GROUP(g_group_walk, run_walk_test)
   `CRS_TB_TEST_GROUP(g_group_bounds, run_bound_test)
   `CRS_TB_TEST_GROUP(g_group_infra, run_infra_test)
+  `CRS_TB_TEST_GROUP(g_group_placement, run_placement_test)
   `undef CRS_TB_TEST_GROUP
 
   initial begin

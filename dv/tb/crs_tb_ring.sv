@@ -418,6 +418,7 @@ module crs_tb_ring;
   `include "crs_firmware.svh"
   `include "crs_tb_scale.svh"
   `include "crs_tb_ring_tables.svh"
+  `include "crs_tb_ring_placement.svh"
 
   // TEST SELECTION
   initial begin
@@ -429,6 +430,7 @@ module crs_tb_ring;
     $display("test %s seed %0d", test_name, seed);
     phase = "test";
     if (is_ring_table_test(test_name)) run_ring_table_test(test_name);
+    else if (is_ring_placement_test(test_name)) run_ring_placement_test(test_name);
     else run_scale_test(test_name);
     check_sinks();
     $display("cycles %0d", cycle);
