@@ -512,20 +512,46 @@ same slot. When several entries share the oldest age, which of them goes is free
 Table hashing
 ~~~~~~~~~~~~~
 
-The history, node and proxy tables use the same four hash functions of the MAC, one per way, and
-keep the low bits for their row count (8 row bits for history and proxy, 7 for the node table).
-A MAC is the 48-bit number whose most significant byte is the first byte on the wire (DA byte 0 or
-SA byte 0). Row bit ``b`` of way ``w`` is the parity of ``MAC & M(w, b)``, where ``M(w, b)`` is the
-low 48 bits of this 64-bit computation, all arithmetic modulo 2^64::
+The history, node and proxy tables take the candidate rows of a MAC from one mix of its 48 bits. A
+MAC is the 48-bit number whose most significant byte is the first byte on the wire (DA byte 0 or SA
+byte 0), and bit 0 is its least significant bit. The mix starts from ``x = MAC`` and runs four
+rounds, ``r = 0`` to 3, of three steps each:
 
-   x = 72 + 0x9E3779B97F4A7C15 * (64*w + b + 1)
-   x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9
-   x = (x ^ (x >> 27)) * 0x94D049BB133111EB
-   x = x ^ (x >> 31)
+#. ``x = x ^ K(r)``, where ``K(r)`` is the low 48 bits of ``(r + 1) * 0x9E3779B97F4A7C15``
+   computed modulo 2^64.
+#. Each of the twelve nibbles of ``x`` (bits ``4n + 3`` down to ``4n``) is replaced by ``S`` of its
+   value, from the table below.
+#. ``x = x ^ rotl(x, 7) ^ rotl(x, 22)``, where ``rotl(x, k)`` rotates the 48-bit value ``k`` bits
+   toward its most significant bit.
 
-Row bits for 7 and 8 row bits are the same functions, so a MAC's node row is its proxy row without
-bit 7. The candidate slots of a MAC are row ``h(w)`` of each way ``w``. Two MACs with the same four
-rows compete for the same slots, and the ``n``-th live entry beyond four goes to the stash.
+======  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =
+Nibble  0  1  2  3  4  5  6  7  8  9  A  B  C  D  E  F
+``S``   C  5  6  B  9  0  A  D  3  E  F  8  4  7  1  2
+======  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =
+
+The row of a MAC in way ``w`` (0 to 3) is bits ``8w + 7`` down to ``8w`` of the final ``x`` in the
+history and proxy tables, and bits ``8w + 6`` down to ``8w`` in the node table, so a MAC's node row
+is its proxy row without bit 7. Two examples follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MAC
+     - Final ``x``
+     - Rows of ways 0 to 3
+   * - 00:00:00:00:00:00
+     - ``0x8C0C5651A627``
+     - 0x27, 0xA6, 0x51, 0x56
+   * - 02:60:00:00:01:05
+     - ``0xD40AFC22EA62``
+     - 0x62, 0xEA, 0x22, 0xFC
+
+Every step can be undone, so the mix is a permutation of the 48-bit values. The MACs that share all
+four history or proxy rows with a given MAC are exactly those whose final ``x`` differs from its own
+in bits 47 to 32 only, and they can be found by running the mix backwards.
+
+The candidate slots of a MAC are its rows in the four ways. Two MACs with the same four rows
+compete for the same slots, and the ``n``-th live entry beyond four goes to the stash.
 Relocation can swap a live node or proxy entry with a stash entry of the same set, so a table
 window read finds each member of a set with more than four live entries in one of its four
 candidate slots or in the stash, but not always in the slot it was first given.

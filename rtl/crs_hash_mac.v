@@ -9,30 +9,74 @@ module crs_hash_mac #(
     output wire [ROW_W-1:0] row
 );
 
-  // Each row bit is the parity of its own pseudo-random subset of the MAC bits,
-  // drawn per way and bit by a splitmix64 step. A plain fold would commute with
-  // rotation and give every way the same collisions. Seed 72 is the first for
-  // which the last MAC byte alone reaches every row of every way, at 7 and 8
-  // row bits, so consecutive addresses never share a row.
-  function [47:0] bit_mask;
-    input integer way_index;
-    input integer bit_index;
-    reg [63:0] state;
+  localparam MAC_W = 48;
+  localparam ROUNDS = 4;
+  localparam NIBBLES = MAC_W / 4;
+  localparam FIELD_W = 8;  // row field of each way in the mixed MAC
+  localparam ROTATE_NEAR = 7;
+  localparam ROTATE_FAR = 22;
+  localparam [63:0] KEY_STEP = 64'h9E37_79B9_7F4A_7C15;
+
+  // Every way takes its row from one shared permutation of the MAC, so a set
+  // of MACs that share all four rows can be built by running it backwards.
+  // The rotations 7 and 22 keep the diffusion step invertible. Two distances
+  // that are 1 and 2 modulo 3, such as 13 and 29, would not.
+  function [3:0] sbox;
+    input [3:0] value;
     begin
-      state = 64'd72 + 64'h9E37_79B9_7F4A_7C15 * {32'd0, way_index * 64 + bit_index + 1};
-      state = (state ^ (state >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-      state = (state ^ (state >> 27)) * 64'h94D0_49BB_1331_11EB;
-      state = state ^ (state >> 31);
-      bit_mask = state[47:0];
+      case (value)
+        4'h0: sbox = 4'hC;
+        4'h1: sbox = 4'h5;
+        4'h2: sbox = 4'h6;
+        4'h3: sbox = 4'hB;
+        4'h4: sbox = 4'h9;
+        4'h5: sbox = 4'h0;
+        4'h6: sbox = 4'hA;
+        4'h7: sbox = 4'hD;
+        4'h8: sbox = 4'h3;
+        4'h9: sbox = 4'hE;
+        4'hA: sbox = 4'hF;
+        4'hB: sbox = 4'h8;
+        4'hC: sbox = 4'h4;
+        4'hD: sbox = 4'h7;
+        4'hE: sbox = 4'h1;
+        default: sbox = 4'h2;
+      endcase
     end
   endfunction
 
-  genvar b;
+  function [MAC_W-1:0] rotate;
+    input [MAC_W-1:0] value;
+    input integer distance;
+    begin
+      rotate = (value << distance) | (value >> (MAC_W - distance));
+    end
+  endfunction
+
+  wire [MAC_W-1:0] state[0:ROUNDS];
+
+  assign state[0] = mac;
+
+  genvar r;
+  genvar n;
   generate
-    for (b = 0; b < ROW_W; b = b + 1) begin : g_bit
-      localparam [47:0] MASK = bit_mask(WAY, b);
-      assign row[b] = ^(mac & MASK);
+    for (r = 0; r < ROUNDS; r = r + 1) begin : g_round
+      localparam [63:0] PRODUCT = KEY_STEP * (r + 1);
+      localparam [MAC_W-1:0] KEY = PRODUCT[MAC_W-1:0];
+      wire [MAC_W-1:0] keyed = state[r] ^ KEY;
+      wire [MAC_W-1:0] substituted;
+
+      for (n = 0; n < NIBBLES; n = n + 1) begin : g_nibble
+        assign substituted[n*4+:4] = sbox(keyed[n*4+:4]);
+      end
+
+      wire [MAC_W-1:0] near = rotate(substituted, ROTATE_NEAR);
+      wire [MAC_W-1:0] far = rotate(substituted, ROTATE_FAR);
+
+      assign state[r+1] = substituted ^ near ^ far;
     end
   endgenerate
+
+  assign row = state[ROUNDS][WAY*FIELD_W+:ROW_W];
 
 endmodule
