@@ -233,8 +233,11 @@ NAMED = [
 
 # STUDY POPULATIONS
 # A structured population puts two counters into random fields of the MAC bits below bit 24 of
-# a random unicast base, with every shape of 768 sources that the counters can take.
-SHAPES = [(12, 64), (64, 12), (3, 256), (256, 3), (6, 128), (128, 6), (24, 32), (32, 24), (48, 16), (16, 48), (96, 8), (8, 96), (768, 1)]
+# a random unicast base. The counts of the two counters are one of the shapes of 768 below.
+SHAPES = [
+    (12, 64), (64, 12), (3, 256), (256, 3), (6, 128), (128, 6), (24, 32), (32, 24), (48, 16),
+    (16, 48), (96, 8), (8, 96), (768, 1),
+]
 
 
 def structured_study(generator):
@@ -247,7 +250,8 @@ def structured_study(generator):
             break
     base = generator.getrandbits(48) & ~MULTICAST & ~fields[0] & ~fields[1]
     macs = [base | a << positions[0] | b << positions[1] for a in range(outer) for b in range(inner)]
-    shape = "%012x | a << %d | b << %d, a < %d, b < %d" % (base, positions[0], positions[1], outer, inner)
+    shape = "%012x | a << %d | b << %d, a < %d, b < %d" % (
+        base, positions[0], positions[1], outer, inner)
     return macs, shape
 
 
@@ -257,8 +261,9 @@ def random_study(generator):
 
 # REPORT
 def run_named(hashes, failures):
-    print("%-14s %-19s %-19s %5s %5s %7s %7s" % ("population", "history rows used", "distinct rows", "stash", "over", "node", "proxy"))
-    print("%-14s %-19s %-19s %5s %5s %7s %7s" % ("", "per way", "per way", "high", "write", "refused", "refused"))
+    row = "%-14s %-19s %-19s %5s %5s %7s %7s"
+    print(row % ("population", "history rows used", "distinct rows", "stash", "over", "node", "proxy"))
+    print(row % ("", "per way", "per way", "high", "write", "refused", "refused"))
     for name, build in NAMED:
         mixed.clear()
         macs = build(SOURCES)
@@ -267,7 +272,8 @@ def run_named(hashes, failures):
         proxy = place(hashes["proxy"], build(PROXY_ENTRIES), PROXY_ENTRIES, False)
         used = " ".join("%4d" % rows for rows in history.rows_used())
         distinct = " ".join("%4d" % rows for rows in distinct_rows(hashes["history"], macs))
-        print("%-14s %-19s %-19s %5d %5d %7d %7d" % (name, used, distinct, history.high_water, history.overwrites, node.refused, proxy.refused))
+        print(row % (name, used, distinct, history.high_water, history.overwrites, node.refused,
+                     proxy.refused))
         if history.overwrites:
             failures.append("%s: %d history stash overwrites" % (name, history.overwrites))
         if node.refused:
@@ -297,19 +303,32 @@ def run_study(label, seed_name, build, count, hashes, failures):
         proxy = place(hashes["proxy"], macs[:PROXY_ENTRIES], PROXY_ENTRIES, False)
         if proxy.refused:
             proxy_refused.append((proxy.refused, index, shape))
-    print("%-11s %5d  %s  %5d %6d %6d %6d" % (label, count, " ".join("%4d" % n for n in high_water), len(overwritten), overwrites, len(node_refused), len(proxy_refused)))
-    for what, found in (("overwrote the history stash", overwritten), ("refused nodes", node_refused), ("refused proxies", proxy_refused)):
+    print("%-11s %5d  %s  %5d %6d %6d %6d" % (
+        label, count, " ".join("%4d" % n for n in high_water), len(overwritten), overwrites,
+        len(node_refused), len(proxy_refused)))
+    outcomes = [
+        ("overwrote the history stash", overwritten),
+        ("refused nodes", node_refused),
+        ("refused proxies", proxy_refused),
+    ]
+    for what, found in outcomes:
         if found:
             worst = max(found)
-            failures.append("%s: %d of %d populations %s, the most %d in population %d (%s)" % (label, len(found), count, what, worst[0], worst[1], worst[2]))
+            failures.append("%s: %d of %d populations %s, the most %d in population %d (%s)" % (
+                label, len(found), count, what, worst[0], worst[1], worst[2]))
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--count", type=int, default=STUDY_COUNT, help="populations of each kind in the study")
+    parser.add_argument("--count", type=int, default=STUDY_COUNT,
+                        help="populations of each kind in the study")
     arguments = parser.parse_args()
     start = time.time()
-    hashes = {"history": TableHash(HISTORY_ROW_BITS), "node": TableHash(NODE_ROW_BITS), "proxy": TableHash(PROXY_ROW_BITS)}
+    hashes = {
+        "history": TableHash(HISTORY_ROW_BITS),
+        "node": TableHash(NODE_ROW_BITS),
+        "proxy": TableHash(PROXY_ROW_BITS),
+    }
     failures = []
 
     print("Named populations: 768 sources in the history table, the first 256 in the node table and")
@@ -319,8 +338,10 @@ def main():
     print()
     print("Study: history stash high-water over populations of 768 (number of populations per value)")
     print()
-    print("%-11s %5s  %-44s  %5s %6s %6s %6s" % ("", "", "populations by stash high-water", "pops", "stash", "node", "proxy"))
-    print("%-11s %5s  %s  %5s %6s %6s %6s" % ("kind", "count", " ".join("%4d" % n for n in range(STASH + 1)), "over", "overw", "refuse", "refuse"))
+    row = "%-11s %5s  %-44s  %5s %6s %6s %6s"
+    print(row % ("", "", "populations by stash high-water", "pops", "stash", "node", "proxy"))
+    print(row % ("kind", "count", " ".join("%4d" % n for n in range(STASH + 1)), "over", "overw",
+                 "refuse", "refuse"))
     run_study("structured", "placement-study-structured", structured_study, arguments.count, hashes, failures)
     run_study("random", "placement-study-random", random_study, arguments.count, hashes, failures)
     print()
