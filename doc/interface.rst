@@ -763,8 +763,51 @@ Express latency bound
 
 Each output serves its express queue as a latency-rate server, so an express frame's latency
 (first byte in to first byte out) is bounded per flow. A flow ``i`` is the frames of one policed
-express rule that reach one output. With every rate in wire bytes per cycle (line rate 0.375), and
-``rho_j``, ``C_j``, ``n_j``, ``sigma_eff,j`` and ``b_j`` from `Policers`_:
+express rule that reach one output. Every rate is in wire bytes per cycle (line rate 0.375), and
+``sigma_i``, ``rho_i``, ``C_i``, ``n_i`` and ``P`` are those of `Policers`_.
+
+Work of one frame
+~~~~~~~~~~~~~~~~~
+
+An express frame can take fewer wire bytes at its output than its policer charge ``w``, because
+the express queue keeps no more of a frame than the pages reserved for one maximum express frame
+(see `Egress queues`_). With ``q`` the pages of one maximum express frame at the present
+``MAXF_EXP``, a frame of flow ``i`` takes at most
+
+``M_i = min(1,536, 64*q - 4) + 24``, plus 6 when the flow's frames gain a tag at that output,
+
+wire bytes there. For example, ``MAXF_EXP`` at 60 gives ``q`` = 1 and ``M_i`` = 84 for frames that
+gain no tag, and the reset value of 1,536 gives ``q`` = 25 and ``M_i`` = 1,560 or 1,566.
+
+Frames from one ring port or the interlink reach their policer checks no faster than their own wire
+time at line rate, ``L + 24`` byte times for a frame of stream length ``L``. One input therefore
+brings the output at most ``r_i`` wire bytes per cycle, plus one frame:
+
+``r_i = 0.375 * (max(L_i, 60) + 24 + e_i) / (L_i + 24)``
+
+where ``L_i`` is the shortest stream length among the flow's frames (24 when nothing limits it) and
+``e_i`` is 6 when they gain a tag at that output, or 0. Frames of 60 bytes or more that gain no tag
+give ``r_i`` = 0.375.
+
+Arrival curve at the output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wire bytes that flow ``i`` brings to the output in any ``t`` cycles are at most ``E_i(t)``, the
+smallest of these three lines:
+
+* ``s_i + rho_i*t`` from the committed bucket, with ``s_i = sigma_i + 32*rho_i + n_i*M_i +
+  rho_i*J_i``;
+* ``b_i + C_i*t`` from the peak bucket, with ``b_i = P + 32*C_i + n_i*M_i + C_i*J_i``;
+* ``n_i*(M_i + r_i*(t + J_i))`` from the inputs. A flow that takes frames from the host input
+  leaves this line out, because the host is not held to line rate.
+
+The first two lines are the arrival curve of `Policers`_ with ``M_i`` in place of 1,566 bytes for
+the frame that each input has passed and not yet debited, since that frame takes no more than
+``M_i`` at the output. The third line keeps a flow's own burst from counting as if it arrived at
+once, because it arrives at line rate and is served at nearly that rate.
+
+Bound
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -779,25 +822,26 @@ express rule that reach one output. With every rate in wire bytes per cycle (lin
    * - ``J_i``
      - 0, or 4,176 cycles when the flow's frames are held until complete, because such a frame
        reaches the queue up to one frame time after its policer check
-   * - ``c_i``
-     - ``C_i``, taken at most at ``n_i * 0.375``
-   * - ``s_i``
-     - ``sigma_eff,i + rho_i * J_i``
-   * - ``p_i``
-     - ``b_i + c_i * J_i``, taken at most at ``s_i``
    * - ``g_i``
      - 0.375 less the sum of ``rho_j`` of the other express flows to that output
    * - ``theta_out,i``
      - (1,566 + the sum of ``s_j`` of the other express flows to that output) / ``g_i``, plus 3
        cycles of editor latency
+   * - ``H_i``
+     - the largest horizontal distance between ``E_i(t)`` and ``g_i*t``, that is the largest value
+       of ``E_i(t) / g_i - t`` at ``t`` = 0 and at every ``t`` of 0 or more where two of the three
+       lines meet
    * - ``D_i``
-     - ``theta_in + theta_out,i + v + p_i / g_i + max(0, (s_i - p_i) / (c_i - rho_i) * (c_i / g_i -
-       1))``, where the last term is 0 when ``c_i`` is at or below ``rho_i``
+     - ``theta_in + theta_out,i + v + H_i``
 
-The last two terms of ``D_i`` are the largest horizontal distance between the flow's arrival curve
-``min(p_i + c_i*t, s_i + rho_i*t)`` and the service ``g_i*t``. The peak burst term ``p_i / g_i``
-stays even when ``c_i`` is at or below ``g_i``, because a full peak bucket passes one frame from
-each of the ``n_i`` inputs at once.
+The 1,566 bytes in ``theta_out,i`` are one maximum normal frame, which an express frame may find
+just started, because the output does not preempt it. The others' bursts ``s_j`` and the others'
+rates, taken out of ``g_i``, are what the output may serve ahead of flow ``i``.
+
+For a flow of frames of 60 bytes or more from one ring port that gain no tag, with ``C_i`` at or
+above line rate, the third line is the lowest at first and
+
+``H_i = M_i / g_i + (s_i - M_i) / (0.375 - rho_i) * (0.375 / g_i - 1)``.
 
 The bound holds while every flow of an output has ``g_i`` above ``rho_i`` and their backlog fits the
 express quota, that is while ``sum_j (s_j + rho_j * D_j)`` in pages (64 bytes, each frame

@@ -18,10 +18,12 @@ module crs_axis_sink
   localparam int READY_ALWAYS = 1;
   localparam int READY_RANDOM = 2;
   localparam int READY_NEVER = 3;
+  localparam int READY_WIRE = 4;  // three in eight, and 24 byte times after every frame
 
   localparam int CREDIT_BYTE = 8;
   localparam int CREDIT_STEP = 3;
   localparam int CREDIT_LIMIT = CREDIT_BYTE + CREDIT_STEP - 1;  // keeps the fraction, allows no burst
+  localparam int GAP_BYTES = 24;
 
   // COLLECTED FRAMES
   byte unsigned frame_bytes[$];
@@ -142,7 +144,8 @@ module crs_axis_sink
       end else begin
         in_frame = 1;
         current_bytes.push_back(s_tdata);
-        if (mode == READY_LINE) credit = credit - CREDIT_BYTE;
+        if (mode == READY_LINE || mode == READY_WIRE) credit = credit - CREDIT_BYTE;
+        if (s_tlast && mode == READY_WIRE) credit = credit - GAP_BYTES * CREDIT_BYTE;
         if (s_tlast) begin
           foreach (current_bytes[i]) frame_bytes.push_back(current_bytes[i]);
           frame_length.push_back(current_bytes.size());
@@ -162,10 +165,10 @@ module crs_axis_sink
     credit = credit + CREDIT_STEP;
     if (credit > CREDIT_LIMIT) credit = CREDIT_LIMIT;
     case (mode)
-      READY_LINE:   s_tready <= credit >= CREDIT_BYTE || want_marker;
-      READY_ALWAYS: s_tready <= 1'b1;
-      READY_RANDOM: s_tready <= ready_rng.next() % 100 < random_percent || want_marker;
-      default:      s_tready <= want_marker;
+      READY_LINE, READY_WIRE: s_tready <= credit >= CREDIT_BYTE || want_marker;
+      READY_ALWAYS:           s_tready <= 1'b1;
+      READY_RANDOM:           s_tready <= ready_rng.next() % 100 < random_percent || want_marker;
+      default:                s_tready <= want_marker;
     endcase
   end
 

@@ -14,6 +14,7 @@ module crs_tb;
   localparam int READY_ALWAYS = 1;
   localparam int READY_RANDOM = 2;
   localparam int READY_NEVER = 3;
+  localparam int READY_WIRE = 4;
   localparam int CLOCK_NS = 3;
 
   // ADDRESSES
@@ -848,6 +849,7 @@ module crs_tb;
     check_counters(missing, missing_error);
     if (classifier_checks) check_classifier();
     check_bounds();
+    check_express_worst();
     check_latency();
 
     for (int p = 0; p < 4; p++) begin
@@ -951,12 +953,14 @@ module crs_tb;
   `include "crs_tb_corners.svh"
   `include "crs_tb_walk.svh"
   `include "crs_tb_bounds.svh"
+  `include "crs_tb_express_worst.svh"
+  `include "crs_tb_sweep.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 10;
+  localparam int TEST_GROUPS = 12;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -980,6 +984,8 @@ module crs_tb;
   `CRS_TB_TEST_GROUP(g_group_walk, run_walk_test)
   `CRS_TB_TEST_GROUP(g_group_bounds, run_bound_test)
   `CRS_TB_TEST_GROUP(g_group_infra, run_infra_test)
+  `CRS_TB_TEST_GROUP(g_group_express, run_express_test)
+  `CRS_TB_TEST_GROUP(g_group_sweep, run_sweep_test)
   `undef CRS_TB_TEST_GROUP
 
   initial begin

@@ -902,9 +902,13 @@ endtask
 typedef struct {
   int    rule;
   int    port;
-  real   sigma_eff;
+  real   sigma;
+  real   sigma_eff;  // committed burst of the policer's own arrival curve
   real   rho;
   real   peak;
+  real   burst;  // s_i
+  real   work;  // M_i
+  real   input_rate;  // r_i
   real   bound;
   real   service;  // g_i
   int    inputs;  // n_i
@@ -916,36 +920,68 @@ express_flow_t express_flows[$];
 int express_quota;
 int express_maxf;
 
-// D_i of the Express latency bound, rates in wire bytes per cycle. These flows
-// are cut through, so J_i is 0 and s_i is sigma_eff,i.
+// M_i and r_i of a flow whose shortest frame is shortest bytes, at the present MAXF_EXP
+function automatic void express_flow_limits(ref express_flow_t flow, input int maxf, int shortest,
+                                            bit gains_tag);
+  int pages;
+  int kept;
+  pages = (4 + (maxf + 3) / 4 * 4 + 63) / 64;
+  kept = 64 * pages - 4 < 1536 ? 64 * pages - 4 : 1536;
+  flow.work = real'(kept + 24 + (gains_tag ? 6 : 0));
+  flow.input_rate = 0.375 * real'((shortest < 60 ? 60 : shortest) + 24 + (gains_tag ? 6 : 0)) /
+      real'(shortest + 24);
+endfunction
+
+// Work of flow i in t cycles, the lowest of its three lines
+function automatic real express_curve(real at[3], real slope[3], real t);
+  real lowest;
+  lowest = at[0] + slope[0] * t;
+  for (int k = 1; k < 3; k++) if (at[k] + slope[k] * t < lowest) lowest = at[k] + slope[k] * t;
+  return lowest;
+endfunction
+
+// D_i of the Express latency bound, rates in wire bytes per cycle. These flows are cut through
+// and take no host frames, so J_i is 0 and the input line applies.
 function automatic void express_bounds();
   real line;
   real g;
   real others;
-  real theta_out;
-  real c;
-  real p;
-  real s;
-  real tail;
+  real at[3];
+  real slope[3];
+  real h;
+  real t;
   line = 0.375;
+  foreach (express_flows[i]) begin
+    express_flows[i].burst = express_flows[i].sigma + 32.0 * express_flows[i].rho +
+        express_flows[i].inputs * express_flows[i].work;
+    express_flows[i].sigma_eff = express_flows[i].sigma + 32.0 * express_flows[i].rho +
+        1566.0 * express_flows[i].inputs;
+  end
   foreach (express_flows[i]) begin
     g = line;
     others = 0;
     foreach (express_flows[j]) begin
       if (j == i) continue;
       g -= express_flows[j].rho;
-      others += express_flows[j].sigma_eff;
+      others += express_flows[j].burst;
     end
-    s = express_flows[i].sigma_eff;
-    c = express_flows[i].peak < line * express_flows[i].inputs ? express_flows[i].peak :
-        line * express_flows[i].inputs;
-    p = 1566.0 + 32.0 * express_flows[i].peak + 1566.0 * express_flows[i].inputs;
-    if (p > s) p = s;
-    theta_out = (1566.0 + others) / g + 3.0;
-    tail = 0;
-    if (c > express_flows[i].rho) tail = (s - p) / (c - express_flows[i].rho) * (c / g - 1.0);
-    if (tail < 0) tail = 0;
-    express_flows[i].bound   = 96.0 + theta_out + 3.0 + p / g + tail;
+    at[0] = express_flows[i].burst;
+    slope[0] = express_flows[i].rho;
+    at[1] = 1566.0 + 32.0 * express_flows[i].peak + express_flows[i].inputs * express_flows[i].work;
+    slope[1] = express_flows[i].peak;
+    at[2] = express_flows[i].inputs * express_flows[i].work;
+    slope[2] = express_flows[i].inputs * express_flows[i].input_rate;
+
+    // Largest horizontal distance, at t = 0 or where two lines meet
+    h = express_curve(at, slope, 0.0) / g;
+    for (int k = 0; k < 3; k++)
+    for (int l = k + 1; l < 3; l++) begin
+      if (slope[k] == slope[l]) continue;
+      t = (at[l] - at[k]) / (slope[k] - slope[l]);
+      if (t >= 0.0 && express_curve(at, slope, t) / g - t > h)
+        h = express_curve(at, slope, t) / g - t;
+    end
+    express_flows[i].bound   = 96.0 + (1566.0 + others) / g + 3.0 + 3.0 + h;
     express_flows[i].service = g;
   end
 endfunction
@@ -957,7 +993,7 @@ function automatic int express_backlog_pages();
   real backlog;
   pages = 0;
   foreach (express_flows[i]) begin
-    backlog = express_flows[i].sigma_eff + express_flows[i].rho * express_flows[i].bound;
+    backlog = express_flows[i].burst + express_flows[i].rho * express_flows[i].bound;
     frame_pages = (4 + (express_flows[i].frame_wire - 24 + 3) / 4 * 4 + 63) / 64;
     pages += int'($ceil(backlog / express_flows[i].frame_wire)) * frame_pages;
   end
@@ -994,8 +1030,9 @@ task automatic check_express();
              express_flows[f].peak);
     if (real'(worst[r]) > express_flows[f].bound)
       fail($sformatf(
-           "express flow %0d: measured max %0d cycles over its bound of %0.1f",
+           "express flow %0d (%s): measured max %0d cycles over its bound D of %0.1f",
            f,
+           express_flows[f].name,
            worst[r],
            express_flows[f].bound
            ));
@@ -1074,11 +1111,12 @@ task automatic test_express_latency(int express_length);
     flow.rule = f;
     flow.port = ports[f];
     flow.inputs = 1;
-    flow.sigma_eff = real'(sigma) + 32.0 * real'(rho) / 65536.0 + 1566.0 * flow.inputs;
+    flow.sigma = real'(sigma);
     flow.rho = real'(rho) / 65536.0;
     flow.peak = real'(LINE_RATE) / 65536.0;
     flow.frame_wire = (express_length < 60 ? 60 : express_length) + 24;
     flow.name = f == 0 ? "ring A" : f == 1 ? "ring B" : "interlink";
+    express_flow_limits(flow, express_maxf, express_length, 0);
     express_flows.push_back(flow);
   end
   express_bounds();
