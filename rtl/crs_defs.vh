@@ -222,6 +222,26 @@
 `define CRS_STAMP_W 16
 `define CRS_TIMER_W 32
 
+// NODE ENTRY DATA
+// A and B frame counts, A and B last-seen stamps, ports seen (A, B), learned from supervision,
+// RedBox MAC present and RedBox MAC
+`define CRS_NODE_COUNT_W 16
+`define CRS_N_COUNT 0
+`define CRS_N_STAMP (2 * `CRS_NODE_COUNT_W)
+`define CRS_N_SEEN (`CRS_N_STAMP + 2 * `CRS_STAMP_W)
+`define CRS_N_SUP (`CRS_N_SEEN + 2)
+`define CRS_N_REDBOX_VALID (`CRS_N_SEEN + 3)
+`define CRS_N_REDBOX (`CRS_N_SEEN + 4)
+`define CRS_NODE_DATA_W (`CRS_N_REDBOX + 48)
+
+// PROXY ENTRY DATA
+// Sequence counter, last-seen stamp, provisional flag and walk mark (parity, set)
+`define CRS_P_COUNTER 0
+`define CRS_P_STAMP 16
+`define CRS_P_PROV (`CRS_P_STAMP + `CRS_STAMP_W)
+`define CRS_P_MARK (`CRS_P_PROV + 1)
+`define CRS_PROXY_DATA_W (`CRS_P_MARK + 2)
+
 // EVENT COUNTERS
 // Per ingress port p at p*16, per egress port e at 64 + e*8, global at 96.
 `define CRS_EV_N 112

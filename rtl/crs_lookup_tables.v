@@ -75,33 +75,29 @@ module crs_lookup_tables (
 
   localparam STAMP_W = `CRS_STAMP_W;
   localparam SEQ_W = 16;
-  localparam COUNT_W = 16;
+  localparam COUNT_W = `CRS_NODE_COUNT_W;
   localparam NODE_ROW_W = `CRS_NODE_ROW_W;
   localparam PROXY_ROW_W = `CRS_PROXY_ROW_W;
   localparam WAYS = `CRS_WAYS;
   localparam STASH = `CRS_STASH;
   localparam STASH_W = 3;
 
-  // Node entry data: frame counts, last seen stamps, ports seen, learned from
-  // supervision, and the RedBox MAC with its present bit
-  localparam NODE_DATA_W = 2 * COUNT_W + 2 * STAMP_W + 4 + 48;
-  localparam N_COUNT = 0;
-  localparam N_STAMP = 2 * COUNT_W;
-  localparam N_SEEN = 2 * COUNT_W + 2 * STAMP_W;
-  localparam N_SUP = N_SEEN + 2;
-  localparam N_REDBOX_VALID = N_SEEN + 3;
-  localparam N_REDBOX = N_SEEN + 4;
+  localparam NODE_DATA_W = `CRS_NODE_DATA_W;
+  localparam N_COUNT = `CRS_N_COUNT;
+  localparam N_STAMP = `CRS_N_STAMP;
+  localparam N_SEEN = `CRS_N_SEEN;
+  localparam N_SUP = `CRS_N_SUP;
+  localparam N_REDBOX_VALID = `CRS_N_REDBOX_VALID;
+  localparam N_REDBOX = `CRS_N_REDBOX;
   localparam NODE_ENTRY_W = 1 + 48 + NODE_DATA_W;
   localparam NODE_LIVE_W = 9;
   localparam [NODE_LIVE_W-1:0] NODE_LIMIT = `CRS_NODE_ENTRIES;
 
-  // Proxy entry data: sequence counter, last seen stamp, provisional flag, walk
-  // mark
-  localparam PROXY_DATA_W = SEQ_W + STAMP_W + 3;
-  localparam P_COUNTER = 0;
-  localparam P_STAMP = SEQ_W;
-  localparam P_PROV = SEQ_W + STAMP_W;
-  localparam P_MARK = SEQ_W + STAMP_W + 1;
+  localparam PROXY_DATA_W = `CRS_PROXY_DATA_W;
+  localparam P_COUNTER = `CRS_P_COUNTER;
+  localparam P_STAMP = `CRS_P_STAMP;
+  localparam P_PROV = `CRS_P_PROV;
+  localparam P_MARK = `CRS_P_MARK;
   localparam PROXY_ENTRY_W = 1 + 48 + PROXY_DATA_W;
   localparam PROXY_LIVE_W = 10;
   localparam [PROXY_LIVE_W-1:0] PROXY_LIMIT = `CRS_PROXY_ENTRIES;
@@ -169,78 +165,40 @@ module crs_lookup_tables (
     sup3_redbox_valid_reg <= sup1_redbox_valid_reg;
   end
 
-  // TABLE READ PIPELINE
-  // Slot s below four times the rows is row s mod rows of way s / rows, and
-  // the eight slots after those are the stash. Anything past reads empty.
-  localparam [`CRS_TBL_SLOT_W-1:0] NODE_STASH_SLOT = 4 * `CRS_NODE_ROWS;
-  localparam [`CRS_TBL_SLOT_W-1:0] PROXY_STASH_SLOT = 4 * `CRS_PROXY_ROWS;
+  // TABLE WINDOW
+  wire                     tbl1_node_read;
+  wire                     tbl1_proxy_read;
+  wire [  PROXY_ROW_W-1:0] tbl1_row;
+  wire                     peek_stash;
+  wire [              1:0] peek_way;
+  wire [      STASH_W-1:0] peek_index;
+  wire [ NODE_ENTRY_W-1:0] node_peek;
+  wire [PROXY_ENTRY_W-1:0] proxy_peek;
 
-  reg                     tbl1_valid_reg;
-  reg                     tbl2_valid_reg;
-  reg                     tbl3_valid_reg;
-  reg  [  `CRS_TBL_W-1:0] tbl1_table_reg;
-  reg  [  `CRS_TBL_W-1:0] tbl2_table_reg;
-  reg  [  `CRS_TBL_W-1:0] tbl3_table_reg;
-  reg                     tbl1_empty_reg;
-  reg                     tbl2_empty_reg;
-  reg                     tbl1_stash_reg;
-  reg                     tbl2_stash_reg;
-  reg  [             1:0] tbl1_way_reg;
-  reg  [             1:0] tbl2_way_reg;
-  reg  [     STASH_W-1:0] tbl1_index_reg;
-  reg  [     STASH_W-1:0] tbl2_index_reg;
-  reg  [ PROXY_ROW_W-1:0] tbl1_row_reg;
-  reg  [NODE_ENTRY_W-1:0] tbl3_entry_reg;
-  reg                     tbl_node_way;
-  reg                     tbl_proxy_way;
-  reg                     tbl_stash;
-  reg  [             1:0] tbl_way;
-
-  wire                    tbl_node = tbl_table == `CRS_TBL_NODE;
-  wire                    tbl_proxy = tbl_table == `CRS_TBL_PROXY;
-
-  always @(*) begin
-    tbl_node_way = tbl_slot < NODE_STASH_SLOT;
-    tbl_proxy_way = tbl_slot < PROXY_STASH_SLOT;
-    tbl_stash     = tbl_node ? (tbl_slot[`CRS_TBL_SLOT_W-1:3] == NODE_STASH_SLOT[`CRS_TBL_SLOT_W-1:3]) :
-        (tbl_slot[`CRS_TBL_SLOT_W-1:3] == PROXY_STASH_SLOT[`CRS_TBL_SLOT_W-1:3]);
-    tbl_way = tbl_node ? tbl_slot[NODE_ROW_W+:2] : tbl_slot[PROXY_ROW_W+:2];
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tbl1_valid_reg <= 1'b0;
-      tbl2_valid_reg <= 1'b0;
-      tbl3_valid_reg <= 1'b0;
-    end else begin
-      tbl1_valid_reg <= tbl_issue && (tbl_node || tbl_proxy);
-      tbl2_valid_reg <= tbl1_valid_reg;
-      tbl3_valid_reg <= tbl2_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tbl_issue) begin
-      tbl1_table_reg <= tbl_table;
-      tbl1_empty_reg <= !tbl_stash && !(tbl_node ? tbl_node_way : tbl_proxy_way);
-      tbl1_stash_reg <= tbl_stash;
-      tbl1_way_reg   <= tbl_way;
-      tbl1_index_reg <= tbl_slot[STASH_W-1:0];
-      tbl1_row_reg   <= tbl_node ? {1'b0, tbl_slot[NODE_ROW_W-1:0]} : tbl_slot[PROXY_ROW_W-1:0];
-    end
-    if (tbl1_valid_reg) begin
-      tbl2_table_reg <= tbl1_table_reg;
-      tbl2_empty_reg <= tbl1_empty_reg;
-      tbl2_stash_reg <= tbl1_stash_reg;
-      tbl2_way_reg   <= tbl1_way_reg;
-      tbl2_index_reg <= tbl1_index_reg;
-    end
-  end
-
-  // A stash slot reads the ways too, because the table shows a slot only in
-  // the result cycle of a direct read.
-  wire tbl1_node_read = tbl1_valid_reg && (tbl1_table_reg == `CRS_TBL_NODE) && !tbl1_empty_reg;
-  wire tbl1_proxy_read = tbl1_valid_reg && (tbl1_table_reg == `CRS_TBL_PROXY) && !tbl1_empty_reg;
+  crs_lookup_tables_window u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .tbl_issue      (tbl_issue),
+      .tbl_table      (tbl_table),
+      .tbl_slot       (tbl_slot),
+      .node_read      (tbl1_node_read),
+      .proxy_read     (tbl1_proxy_read),
+      .read_row       (tbl1_row),
+      .peek_stash     (peek_stash),
+      .peek_way       (peek_way),
+      .peek_index     (peek_index),
+      .node_peek      (node_peek),
+      .proxy_peek     (proxy_peek),
+      .hist_read_valid(hist_read_valid),
+      .hist_read_live (hist_read_live),
+      .hist_read_mac  (hist_read_mac),
+      .hist_read_base (hist_read_base),
+      .hist_read_age  (hist_read_age),
+      .hist_read_maps (hist_read_maps),
+      .tbl_rsp_valid  (tbl_rsp_valid),
+      .tbl_rsp_data   (tbl_rsp_data)
+  );
 
   // READ SCHEDULE
   // Headers read the node table on DA, then ring headers on SA. Ring ends of
@@ -252,120 +210,92 @@ module crs_lookup_tables (
   wire proxy_read1 = lk1_valid && lk1_header;
   wire proxy_read2 = lk2_valid && lk2_header;
 
-  // AGE CHECK
-  // A node is fresh while either port saw it within the forget time, a proxy
-  // while its own stamp is. Stamps wrap, so the sweep must remove an expired
-  // entry before its age wraps past the forget time. A provisional proxy is
-  // pinned until its frame ends.
-  function node_is_fresh;
-    input [NODE_DATA_W-1:0] data;
-    input [STAMP_W-1:0] now_stamp;
-    input [STAMP_W-1:0] forget;
-    reg [STAMP_W-1:0] age_a;
-    reg [STAMP_W-1:0] age_b;
-    begin
-      age_a = now_stamp - data[N_STAMP+:STAMP_W];
-      age_b = now_stamp - data[N_STAMP+STAMP_W+:STAMP_W];
-      node_is_fresh = (data[N_SEEN] && (age_a < forget)) || (data[N_SEEN+1] && (age_b < forget));
-    end
-  endfunction
-
-  function [STAMP_W-1:0] node_age;
-    input [NODE_DATA_W-1:0] data;
-    input [STAMP_W-1:0] now_stamp;
-    reg [STAMP_W-1:0] age_a;
-    reg [STAMP_W-1:0] age_b;
-    begin
-      age_a = now_stamp - data[N_STAMP+:STAMP_W];
-      age_b = now_stamp - data[N_STAMP+STAMP_W+:STAMP_W];
-      node_age = (!data[N_SEEN] || (data[N_SEEN+1] && (age_b < age_a))) ? age_b : age_a;
-    end
-  endfunction
-
-  function proxy_is_fresh;
-    input [STAMP_W-1:0] stamp;
-    input [STAMP_W-1:0] now_stamp;
-    input [STAMP_W-1:0] forget;
-    reg [STAMP_W-1:0] age;
-    begin
-      age = now_stamp - stamp;
-      proxy_is_fresh = age < forget;
-    end
-  endfunction
-
-  wire [WAYS*NODE_DATA_W-1:0] node_way_data;
-  wire [WAYS*PROXY_DATA_W-1:0] proxy_way_data;
-  wire [STASH*NODE_DATA_W-1:0] node_stash_data;
-  wire [STASH*PROXY_DATA_W-1:0] proxy_stash_data;
-  reg [WAYS-1:0] node_fresh;
-  reg [WAYS-1:0] proxy_fresh;
-  reg [WAYS-1:0] proxy_keep;
-  reg [STASH-1:0] node_stash_fresh;
-  reg [STASH-1:0] proxy_stash_fresh;
-  reg [STASH-1:0] proxy_stash_keep;
-  reg [WAYS*STAMP_W-1:0] node_way_age;
-  reg [WAYS*STAMP_W-1:0] proxy_way_age;
-  reg [STASH*STAMP_W-1:0] node_stash_age;
-  reg [STASH*STAMP_W-1:0] proxy_stash_age;
-  integer way;
-  integer entry;
-
-  always @(*) begin
-    for (way = 0; way < WAYS; way = way + 1) begin
-      node_fresh[way] =
-          node_is_fresh(node_way_data[way*NODE_DATA_W+:NODE_DATA_W], now, cfg_node_forget);
-      proxy_fresh[way] =
-          proxy_is_fresh(proxy_way_data[way*PROXY_DATA_W+P_STAMP+:STAMP_W], now, cfg_proxy_forget);
-      proxy_keep[way] = proxy_way_data[way*PROXY_DATA_W+P_PROV];
-      node_way_age[way*STAMP_W+:STAMP_W] =
-          node_age(node_way_data[way*NODE_DATA_W+:NODE_DATA_W], now);
-      proxy_way_age[way*STAMP_W+:STAMP_W] = now - proxy_way_data[way*PROXY_DATA_W+P_STAMP+:STAMP_W];
-    end
-    for (entry = 0; entry < STASH; entry = entry + 1) begin
-      node_stash_fresh[entry] =
-          node_is_fresh(node_stash_data[entry*NODE_DATA_W+:NODE_DATA_W], now, cfg_node_forget);
-      proxy_stash_fresh[entry] = proxy_is_fresh(
-          proxy_stash_data[entry*PROXY_DATA_W+P_STAMP+:STAMP_W], now, cfg_proxy_forget);
-      proxy_stash_keep[entry] = proxy_stash_data[entry*PROXY_DATA_W+P_PROV];
-      node_stash_age[entry*STAMP_W+:STAMP_W] =
-          node_age(node_stash_data[entry*NODE_DATA_W+:NODE_DATA_W], now);
-      proxy_stash_age[entry*STAMP_W+:STAMP_W] =
-          now - proxy_stash_data[entry*PROXY_DATA_W+P_STAMP+:STAMP_W];
-    end
-  end
-
   // Ops between their first read result and their write hold the sweeps off.
-  wire                    sweep_hold = lk2_valid || upd_valid || sup2_valid_reg || sup3_valid_reg;
+  wire sweep_hold = lk2_valid || upd_valid || sup2_valid_reg || sup3_valid_reg;
+
+  // AGE CHECK
+  wire [WAYS*NODE_DATA_W-1:0] node_way_data;
+  wire [STASH*NODE_DATA_W-1:0] node_stash_data;
+  wire [WAYS-1:0] node_fresh;
+  wire [STASH-1:0] node_stash_fresh;
+  wire [WAYS*STAMP_W-1:0] node_way_age;
+  wire [STASH*STAMP_W-1:0] node_stash_age;
+  wire [WAYS*PROXY_DATA_W-1:0] proxy_way_data;
+  wire [STASH*PROXY_DATA_W-1:0] proxy_stash_data;
+  wire [WAYS-1:0] proxy_fresh;
+  wire [WAYS-1:0] proxy_keep;
+  wire [STASH-1:0] proxy_stash_fresh;
+  wire [STASH-1:0] proxy_stash_keep;
+  wire [WAYS*STAMP_W-1:0] proxy_way_age;
+  wire [STASH*STAMP_W-1:0] proxy_stash_age;
+  wire [WAYS-1:0] node_keep;
+  wire [STASH-1:0] node_stash_keep;
+
+  crs_lookup_tables_age #(
+      .DATA_W   (NODE_DATA_W),
+      .STAMP_AT (N_STAMP),
+      .TWO_PORTS(1),
+      .SEEN_AT  (N_SEEN)
+  ) u_node_age (
+      .now        (now),
+      .forget     (cfg_node_forget),
+      .way_data   (node_way_data),
+      .stash_data (node_stash_data),
+      .way_fresh  (node_fresh),
+      .way_keep   (node_keep),
+      .way_age    (node_way_age),
+      .stash_fresh(node_stash_fresh),
+      .stash_keep (node_stash_keep),
+      .stash_age  (node_stash_age)
+  );
+
+  crs_lookup_tables_age #(
+      .DATA_W   (PROXY_DATA_W),
+      .STAMP_AT (P_STAMP),
+      .TWO_PORTS(0),
+      .PINNED   (1),
+      .PIN_AT   (P_PROV)
+  ) u_proxy_age (
+      .now        (now),
+      .forget     (cfg_proxy_forget),
+      .way_data   (proxy_way_data),
+      .stash_data (proxy_stash_data),
+      .way_fresh  (proxy_fresh),
+      .way_keep   (proxy_keep),
+      .way_age    (proxy_way_age),
+      .stash_fresh(proxy_stash_fresh),
+      .stash_keep (proxy_stash_keep),
+      .stash_age  (proxy_stash_age)
+  );
 
   // NODE TABLE
-  wire                    node_init_done;
-  wire                    node_hit;
-  wire                    node_free;
-  wire                    node_stash;
-  wire [             1:0] node_way;
-  wire [  NODE_ROW_W-1:0] node_row;
-  wire [     STASH_W-1:0] node_index;
-  wire [ NODE_DATA_W-1:0] node_data;
-  wire                    node_reuse;
-  wire                    node_drop;
-  reg                     node_wr_valid;
-  reg  [ NODE_DATA_W-1:0] node_wr_data;
-  wire [NODE_ENTRY_W-1:0] node_peek;
+  wire                   node_init_done;
+  wire                   node_hit;
+  wire                   node_free;
+  wire                   node_stash;
+  wire [            1:0] node_way;
+  wire [ NODE_ROW_W-1:0] node_row;
+  wire [    STASH_W-1:0] node_index;
+  wire [NODE_DATA_W-1:0] node_data;
+  wire                   node_reuse;
+  wire                   node_drop;
+  reg                    node_wr_valid;
+  reg  [NODE_DATA_W-1:0] node_wr_data;
   /* verilator lint_off UNUSEDSIGNAL */  // only the proxy table is walked
-  wire                    node_walk_valid;
-  wire [            47:0] node_walk_mac;
-  wire                    node_walk_done;
-  wire                    node_walk_begin;
-  wire [             1:0] node_walk_mark;
+  wire                   node_walk_valid;
+  wire [           47:0] node_walk_mac;
+  wire                   node_walk_done;
+  wire                   node_walk_begin;
+  wire [            1:0] node_walk_mark;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                     upd_node_hit_reg;
-  reg                     upd_node_free_reg;
-  reg                     upd_node_stash_reg;
-  reg  [             1:0] upd_node_way_reg;
-  reg  [  NODE_ROW_W-1:0] upd_node_row_reg;
-  reg  [     STASH_W-1:0] upd_node_index_reg;
-  reg  [ NODE_DATA_W-1:0] upd_node_data_reg;
-  reg                     upd_node_reuse_reg;
+  reg                    upd_node_hit_reg;
+  reg                    upd_node_free_reg;
+  reg                    upd_node_stash_reg;
+  reg  [            1:0] upd_node_way_reg;
+  reg  [ NODE_ROW_W-1:0] upd_node_row_reg;
+  reg  [    STASH_W-1:0] upd_node_index_reg;
+  reg  [NODE_DATA_W-1:0] upd_node_data_reg;
+  reg                    upd_node_reuse_reg;
 
   crs_hash_table #(
       .ROWS   (`CRS_NODE_ROWS),
@@ -380,7 +310,7 @@ module crs_lookup_tables (
       .lk_valid(node_read1 || node_read2 || sup1_valid_reg || tbl1_node_read),
       .lk_mac(node_read2 ? lk2_sa : sup1_valid_reg ? sup1_mac_reg : lk1_header ? lk1_da : lk1_sa),
       .lk_direct(tbl1_node_read),
-      .lk_row(tbl1_row_reg[NODE_ROW_W-1:0]),
+      .lk_row(tbl1_row[NODE_ROW_W-1:0]),
       .res_hit(node_hit),
       .res_free(node_free),
       .res_stash(node_stash),
@@ -391,15 +321,15 @@ module crs_lookup_tables (
       .res_reuse(node_reuse),
       .way_data(node_way_data),
       .way_fresh(node_fresh),
-      .way_keep({WAYS{1'b0}}),
+      .way_keep(node_keep),
       .stash_data(node_stash_data),
       .stash_fresh(node_stash_fresh),
-      .stash_keep({STASH{1'b0}}),
+      .stash_keep(node_stash_keep),
       .way_age(node_way_age),
       .stash_age(node_stash_age),
-      .peek_stash(tbl2_stash_reg),
-      .peek_way(tbl2_way_reg),
-      .peek_index(tbl2_index_reg),
+      .peek_stash(peek_stash),
+      .peek_way(peek_way),
+      .peek_index(peek_index),
       .peek_entry(node_peek),
       .wr_valid(node_wr_valid),
       .wr_stash(upd_node_stash_reg),
@@ -423,35 +353,34 @@ module crs_lookup_tables (
   );
 
   // PROXY TABLE
-  wire                     proxy_init_done;
-  wire                     proxy_hit;
-  wire                     proxy_free;
-  wire                     proxy_stash;
-  wire [              1:0] proxy_way;
-  wire [  PROXY_ROW_W-1:0] proxy_row;
-  wire [      STASH_W-1:0] proxy_index;
-  wire [ PROXY_DATA_W-1:0] proxy_data;
-  wire                     proxy_reuse;
-  wire                     proxy_drop;
-  reg                      proxy_wr_valid;
-  reg                      proxy_wr_live;
-  reg                      proxy_wr_stash;
-  reg  [              1:0] proxy_wr_way;
-  reg  [  PROXY_ROW_W-1:0] proxy_wr_row;
-  reg  [      STASH_W-1:0] proxy_wr_index;
-  reg  [             47:0] proxy_wr_mac;
-  reg  [ PROXY_DATA_W-1:0] proxy_wr_data;
-  wire [PROXY_ENTRY_W-1:0] proxy_peek;
-  wire                     proxy_walk_begin;
-  wire [              1:0] proxy_walk_mark;
-  reg                      upd_proxy_hit_reg;
-  reg                      upd_proxy_free_reg;
-  reg                      upd_proxy_stash_reg;
-  reg  [              1:0] upd_proxy_way_reg;
-  reg  [  PROXY_ROW_W-1:0] upd_proxy_row_reg;
-  reg  [      STASH_W-1:0] upd_proxy_index_reg;
-  reg  [ PROXY_DATA_W-1:0] upd_proxy_data_reg;
-  reg                      upd_proxy_reuse_reg;
+  wire                    proxy_init_done;
+  wire                    proxy_hit;
+  wire                    proxy_free;
+  wire                    proxy_stash;
+  wire [             1:0] proxy_way;
+  wire [ PROXY_ROW_W-1:0] proxy_row;
+  wire [     STASH_W-1:0] proxy_index;
+  wire [PROXY_DATA_W-1:0] proxy_data;
+  wire                    proxy_reuse;
+  wire                    proxy_drop;
+  reg                     proxy_wr_valid;
+  reg                     proxy_wr_live;
+  reg                     proxy_wr_stash;
+  reg  [             1:0] proxy_wr_way;
+  reg  [ PROXY_ROW_W-1:0] proxy_wr_row;
+  reg  [     STASH_W-1:0] proxy_wr_index;
+  reg  [            47:0] proxy_wr_mac;
+  reg  [PROXY_DATA_W-1:0] proxy_wr_data;
+  wire                    proxy_walk_begin;
+  wire [             1:0] proxy_walk_mark;
+  reg                     upd_proxy_hit_reg;
+  reg                     upd_proxy_free_reg;
+  reg                     upd_proxy_stash_reg;
+  reg  [             1:0] upd_proxy_way_reg;
+  reg  [ PROXY_ROW_W-1:0] upd_proxy_row_reg;
+  reg  [     STASH_W-1:0] upd_proxy_index_reg;
+  reg  [PROXY_DATA_W-1:0] upd_proxy_data_reg;
+  reg                     upd_proxy_reuse_reg;
 
   crs_hash_table #(
       .ROWS   (`CRS_PROXY_ROWS),
@@ -468,7 +397,7 @@ module crs_lookup_tables (
       .lk_valid     (proxy_read1 || proxy_read2 || tbl1_proxy_read),
       .lk_mac       (proxy_read2 ? lk2_da : lk1_sa),
       .lk_direct    (tbl1_proxy_read),
-      .lk_row       (tbl1_row_reg),
+      .lk_row       (tbl1_row),
       .res_hit      (proxy_hit),
       .res_free     (proxy_free),
       .res_stash    (proxy_stash),
@@ -485,9 +414,9 @@ module crs_lookup_tables (
       .stash_keep   (proxy_stash_keep),
       .way_age      (proxy_way_age),
       .stash_age    (proxy_stash_age),
-      .peek_stash   (tbl2_stash_reg),
-      .peek_way     (tbl2_way_reg),
-      .peek_index   (tbl2_index_reg),
+      .peek_stash   (peek_stash),
+      .peek_way     (peek_way),
+      .peek_index   (peek_index),
       .peek_entry   (proxy_peek),
       .wr_valid     (proxy_wr_valid),
       .wr_stash     (proxy_wr_stash),
@@ -674,95 +603,6 @@ module crs_lookup_tables (
       res_sa_provisional <= upd_proxy_hit_reg && upd_proxy_data_reg[P_PROV];
       res_learned        <= upd_proxy_hit_reg || proxy_insert;
       res_proxy_seq      <= proxy_seq;
-    end
-  end
-
-  // TABLE WINDOW
-  // The slot is taken in the result cycle of its read, where the write buffer
-  // and the stash already hold every op issued before it, and formatted one
-  // cycle later. A history read arrives on its own timing, never together
-  // with a node or proxy read, because one read is in flight at a time.
-  wire tbl3_clk;
-  wire window_clk;
-  wire window_load = hist_read_valid || tbl3_valid_reg;
-
-  crs_clock_gate u_tbl3_gate (
-      .clk      (clk),
-      .enable   (tbl2_valid_reg),
-      .gated_clk(tbl3_clk)
-  );
-
-  crs_clock_gate u_window_gate (
-      .clk      (clk),
-      .enable   (window_load),
-      .gated_clk(window_clk)
-  );
-
-  always @(posedge tbl3_clk) begin
-    tbl3_table_reg <= tbl2_table_reg;
-    if (tbl2_empty_reg) tbl3_entry_reg <= {NODE_ENTRY_W{1'b0}};
-    else if (tbl2_table_reg == `CRS_TBL_NODE) tbl3_entry_reg <= node_peek;
-    else tbl3_entry_reg <= {{(NODE_ENTRY_W - PROXY_ENTRY_W) {1'b0}}, proxy_peek};
-  end
-
-  wire [NODE_DATA_W-1:0] node_view = tbl3_entry_reg[NODE_DATA_W-1:0];
-  wire [PROXY_DATA_W-1:0] proxy_view = tbl3_entry_reg[PROXY_DATA_W-1:0];
-  wire [47:0] node_view_mac = tbl3_entry_reg[NODE_DATA_W+:48];
-  wire [47:0] proxy_view_mac = tbl3_entry_reg[PROXY_DATA_W+:48];
-  wire node_view_live = tbl3_entry_reg[NODE_ENTRY_W-1];
-  wire proxy_view_live = tbl3_entry_reg[PROXY_ENTRY_W-1];
-  reg [31:0] word[0:`CRS_TBL_WORDS-1];
-  integer word_index;
-
-  always @(*) begin
-    for (word_index = 0; word_index < `CRS_TBL_WORDS; word_index = word_index + 1) begin
-      word[word_index] = 32'd0;
-    end
-    if (hist_read_valid) begin
-      if (hist_read_live) begin
-        word[0] = 32'd1;
-        word[1] = hist_read_mac[31:0];
-        word[2] = {16'd0, hist_read_mac[47:32]};
-        word[3] = {hist_read_age, hist_read_base};
-        for (word_index = 0; word_index < 6; word_index = word_index + 1) begin
-          word[4+word_index] = hist_read_maps[32*word_index+:32];
-        end
-      end
-    end else if (tbl3_table_reg == `CRS_TBL_NODE) begin
-      if (node_view_live) begin
-        word[0] = {
-          27'd0,
-          node_view[N_REDBOX_VALID],
-          node_view[N_SEEN+1],
-          node_view[N_SEEN],
-          node_view[N_SUP],
-          1'b1
-        };
-        word[1] = node_view_mac[31:0];
-        word[2] = {16'd0, node_view_mac[47:32]};
-        word[3] = {now - node_view[N_STAMP+STAMP_W+:STAMP_W], now - node_view[N_STAMP+:STAMP_W]};
-        word[4] = node_view[N_COUNT+:2*COUNT_W];
-        word[5] = node_view[N_REDBOX+:32];
-        word[6] = {16'd0, node_view[N_REDBOX+32+:16]};
-      end
-    end else if (proxy_view_live) begin
-      word[0] = {30'd0, proxy_view[P_PROV], 1'b1};
-      word[1] = proxy_view_mac[31:0];
-      word[2] = {16'd0, proxy_view_mac[47:32]};
-      word[3] = {16'd0, now - proxy_view[P_STAMP+:STAMP_W]};
-      word[4] = {16'd0, proxy_view[P_COUNTER+:SEQ_W]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) tbl_rsp_valid <= 1'b0;
-    else tbl_rsp_valid <= window_load;
-  end
-
-  always @(posedge window_clk) begin : b_window
-    integer k;
-    for (k = 0; k < `CRS_TBL_WORDS; k = k + 1) begin
-      tbl_rsp_data[32*k+:32] <= word[k];
     end
   end
 

@@ -12,6 +12,8 @@ rtl/crs_lookup_rules.v
 rtl/crs_classifier.v
 rtl/crs_policer.v
 rtl/crs_lookup_classifier.v
+rtl/crs_lookup_tables_window.v
+rtl/crs_lookup_tables_age.v
 rtl/crs_lookup_tables.v
 rtl/crs_lookup.v
 rtl/crs_xbar.v
