@@ -68,13 +68,15 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
 # FORMAL
-# The history tasks and the issue wait task run side by side. Each is a bounded run whose depth is
-# set in the .sby file, and a failed, undecided or timed-out task fails the target.
+# The history tasks and the issue wait task run side by side, and the table sweep task follows the
+# history. Each is a bounded run whose depth is set in the .sby file, and a failed, undecided or
+# timed-out task fails the target.
 formal:
 	@mkdir -p build/formal
 	@TMPDIR=/tmp sby -f -j 1 --prefix build/formal/crs_issue formal/issue/crs_issue.sby header sup & issue=$$!; \
 	sby -f -j 2 --prefix build/formal/crs_history formal/crs_history.sby bmc cover; history=$$?; \
-	wait $$issue && [ $$history -eq 0 ]
+	sby -f --prefix build/formal/crs_sweep formal/sweep/crs_sweep.sby; sweep=$$?; \
+	wait $$issue && [ $$history -eq 0 ] && [ $$sweep -eq 0 ]
 
 # PROTOCOL MODELS
 # Each model is compiled to C by rumur and must finish within MODEL_TIMEOUT seconds.

@@ -155,7 +155,7 @@ and never a loop. A swap takes only an entry last seen longer ago than the one i
 fall along a chain of swaps, and entries that share all their candidates settle instead of trading
 places in every idle slot. The sweep reads a row only in a RAM cycle with no lookup and no relocation, and
 posts a removal only when no op sits between its read and its write, so it never overwrites an
-update in flight. Relocation and the sweep start only while the write buffer holds at most one
+update in flight (see `Aging sweep`_). Relocation and the sweep start only while the write buffer holds at most one
 entry, so they never take the room that learning ops wait for. A provisional proxy is never moved,
 displaced or swept.
 
@@ -234,6 +234,46 @@ The node table is never walked and has no marks.
    * - ``sup_walk_done``
      - out
      - one-cycle pulse after the last MAC of the walk
+
+Aging sweep
+-----------
+
+Each table runs its own sweep in ``crs_hash_table``. The sweep reads one row in a RAM cycle that no
+lookup, relocation read, buffer drain or walk read needs, and reads a row again only after the
+result of its previous read. If the row holds a stale entry, the sweep posts the removal of the
+lowest such way and reads the row again. The row is done when a read finds nothing stale. The stash
+is checked one entry per cycle, in every cycle in which no op sits between its read and its write
+and neither a relocation result nor a row removal takes the cycle. Staleness comes from
+``crs_lookup_tables_age``, one instance per table, which applies the forget time to the candidate
+and stash entries of every read.
+
+Relocation and the walk could take every RAM cycle that lookups leave. So once the sweep has waited
+16 cycles for its row it is due, and until the row is done relocation starts no move and the walk
+reads no row. Table reads keep their issue slots. A table read uses the RAM in the first cycle after
+its slot and leaves the second to the sweep, so it never keeps the sweep from reading. Holding table
+reads back would tie their 200-cycle answer bound to the sweep, which lookups can hold off for as
+long as they take every RAM cycle.
+
+Once due, a row is done within 16 cycles, plus 5 cycles for each removal and 3 for each cycle in
+which an op holds the sweep off. A frame op or supervision op holds both sweeps for two cycles
+(stages 2 and 3). ``a_sweep_bound`` in ``crs_hash_table_checker`` asserts this on every bench under
+any load, and ``make formal`` checks it on a small table (``formal/sweep/crs_sweep.sby``). The
+removal bound of the specification follows from it.
+
+* The inputs raise at most λ = 8/224 + 2/60 ops per cycle. Ring A and ring B raise three per
+  224-cycle frame (header, end and supervision op), the interlink two, and the host input two per
+  60 cycles at one byte per cycle. At most 31 more ops can issue in any window: 16 from the ingress
+  op queues, 5 from the supervision queues, and one per op kind and input for the phase.
+* A row takes at most 16 cycles of waiting, one for its last result, 16 more, 5 for each of at most
+  four removals, and 3 for each hold cycle, which is 53 cycles and the holds. With a forget time of at
+  least 1,024 cycles an entry written or moved during a row's visit stays fresh for the visit (at
+  most 419 cycles), so a visit removes at most the four entries it found.
+* n rows therefore take at most (53 n + 6 × 32) / (1 - 6 λ) cycles. After an entry expires, the
+  sweep finishes its current row and reaches every row once more within rows + 1 visits, which is
+  12,001 cycles for the node table (129 visits) and 23,584 cycles for the proxy table (257 visits).
+  The specification states 12,100 and 23,600.
+* In that time each issue slot without an op gives the stash sweep a cycle unless a row removal
+  takes it, so the stash is checked many times over.
 
 Classifier and policers
 -----------------------

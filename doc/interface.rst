@@ -561,7 +561,7 @@ is neither removed as our own nor dropped by the mode learns or refreshes its SA
 counts on its arrival port, duplicates included. A new node is refused when the table holds 256 live nodes, or when its four candidate slots and the
 8-entry stash are all taken, and every refused learning attempt is counted ``NODE_REFUSED``. A node not seen
 for ``NODE_FORGET`` ticks is removed. An entry past its forget time still counts toward the 256 or
-512 live entries until the aging sweep removes it, which takes at most one sweep pass. A frame forwarded at most once stops where its two copies
+512 live entries until the aging sweep removes it, within the bound given under `Registers`_. A frame forwarded at most once stops where its two copies
 meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
 port only.
 
@@ -1034,11 +1034,19 @@ Time values are kept as 16-bit tick stamps, so a forget time or interval must be
 ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
 has removed it yet. History entries keep one more stamp bit, and the history sweep visits every row
 at least once in 61,440 cycles with the ring ports at line rate, so a history entry never reads as
-live again. A node or proxy entry reads as live again when its age wraps, 65,536 ticks after its
-last update, so its sweep must remove it within 65,536 minus the forget time ticks after it expires.
-Their sweep pass takes a few thousand cycles at line-rate load, so this cannot happen
-with ``TICK`` at 1,024 cycles or more and ``NODE_FORGET`` and ``PROXY_FORGET`` at 65,528 ticks or
-less. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+live again. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+
+A node or proxy entry reads as live again when its age wraps, 65,536 ticks after its last update.
+Its sweep removes it, from a way or from the stash, within 12,100 cycles (node table) or 23,600
+cycles (proxy table) after the tick at which its age reaches the forget time. The bound holds at
+any traffic the inputs can carry, with table window reads, relocation and the proxy walk running
+beside it, as long as the forget time is at least 1,024 cycles (``NODE_FORGET`` or
+``PROXY_FORGET`` times ``TICK``, with a ``TICK`` of 0 taken as 1). That traffic is ring A, ring B
+and the interlink at line rate with frames of 60 bytes or more, supervision frames among them on A
+and B, and the host input at up to one byte per cycle. A node entry therefore never reads as live
+again while (65,536 - ``NODE_FORGET``) times ``TICK`` is more than 12,100, and a proxy entry while
+(65,536 - ``PROXY_FORGET``) times ``TICK`` is more than 23,600. With ``TICK`` at 1,024 cycles or
+more, this holds for every forget time from 1 to 65,512 ticks.
 
 Command registers
 ~~~~~~~~~~~~~~~~~

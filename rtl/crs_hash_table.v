@@ -2,15 +2,16 @@
 `include "crs_defs.vh"
 
 module crs_hash_table #(
-    parameter ROWS      = 128,
-    parameter ROW_W     = 7,
-    parameter DATA_W    = 67,
-    parameter STASH     = 8,
-    parameter STASH_W   = 3,
-    parameter BUF_DEPTH = 4,
-    parameter BUF_CNT_W = 3,
-    parameter WALK      = 0,    // proxy walk in use
-    parameter MARK_AT   = 0     // walk mark in the data, with WALK
+    parameter ROWS       = 128,
+    parameter ROW_W      = 7,
+    parameter DATA_W     = 67,
+    parameter STASH      = 8,
+    parameter STASH_W    = 3,
+    parameter BUF_DEPTH  = 4,
+    parameter BUF_CNT_W  = 3,
+    parameter WALK       = 0,    // proxy walk in use
+    parameter MARK_AT    = 0,    // walk mark in the data, with WALK
+    parameter SWEEP_WAIT = 16    // cycles before the sweep takes precedence
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -118,8 +119,9 @@ module crs_hash_table #(
 
   reg [BUF_CNT_W-1:0] buf_count_reg;
   reg walk_busy_reg;
+  wire sweep_due;
   wire move_start = relocate_slot && (|movable) && (buf_count_reg <= BACKGROUND_LIMIT) &&
-      !init_busy_reg;
+      !init_busy_reg && !sweep_due;
   reg move_read_reg;
   reg [STASH_W-1:0] move_index_reg;
   reg [47:0] move_mac_reg;
@@ -143,12 +145,17 @@ module crs_hash_table #(
 
   // READ SOURCE
   // Lookups own the RAM read port, then relocation reads, then the write
-  // buffer drain. A walk and then the sweep read only when the buffer is empty.
+  // buffer drain. A walk and then the sweep read only when the buffer is
+  // empty, and a sweep that is due goes before the walk. The sweep reads its
+  // row again only after the result of the last read, or the row count would
+  // run one ahead of the rows read.
   wire walk_want;
+  reg rd_sweep_reg;
   wire background = !init_busy_reg && !lk_valid && !move_read_reg;
   wire drain = (buf_count_reg != 0) && background;
-  wire walk_read = walk_want && background && (buf_count_reg == 0);
-  wire sweep_read = !walk_want && background && (buf_count_reg == 0);
+  wire walk_read = walk_want && !sweep_due && background && (buf_count_reg == 0);
+  wire sweep_read = (!walk_want || sweep_due) && !rd_sweep_reg && background &&
+      (buf_count_reg == 0);
   wire read = lk_valid || move_read_reg || walk_read || sweep_read;
   wire direct = lk_valid && lk_direct;
   wire [47:0] read_mac = move_read_reg ? move_mac_reg : lk_mac;
@@ -157,7 +164,6 @@ module crs_hash_table #(
   reg [47:0] rd_mac_reg;
   reg rd_move_reg;
   reg rd_walk_reg;
-  reg rd_sweep_reg;
   reg rd_direct_reg;
 
   always @(posedge clk) begin
@@ -395,6 +401,7 @@ module crs_hash_table #(
 
   wire sweep_open = !sweep_hold && (buf_count_reg <= BACKGROUND_LIMIT);
   wire sweep_kill = rd_sweep_reg && (|way_stale) && sweep_open;
+  wire sweep_step = rd_sweep_reg && !(|way_stale);
   wire stash_sweep = !init_busy_reg && !sweep_hold && !rd_move_reg && !sweep_kill;
   wire stash_kill = stash_sweep && stash_stale[sweep_index_reg];
 
@@ -403,9 +410,23 @@ module crs_hash_table #(
       sweep_row_reg   <= {ROW_W{1'b0}};
       sweep_index_reg <= {STASH_W{1'b0}};
     end else begin
-      if (rd_sweep_reg && !(|way_stale)) sweep_row_reg <= sweep_row_reg + 1'b1;
+      if (sweep_step) sweep_row_reg <= sweep_row_reg + 1'b1;
       if (stash_sweep) sweep_index_reg <= sweep_index_reg + 1'b1;
     end
+  end
+
+  // SWEEP WAIT
+  // Once the sweep has waited SWEEP_WAIT cycles for its row, relocation and
+  // the walk give way until the row is done, so only lookups and the drain of
+  // their writes can hold it back further.
+  localparam WAIT_W = $clog2(SWEEP_WAIT + 1);
+  reg [WAIT_W-1:0] sweep_wait_reg;
+
+  assign sweep_due = sweep_wait_reg == SWEEP_WAIT[WAIT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || init_busy_reg || sweep_step) sweep_wait_reg <= {WAIT_W{1'b0}};
+    else if (!sweep_due) sweep_wait_reg <= sweep_wait_reg + 1'b1;
   end
 
   assign live_drop = move_drop || sweep_kill || stash_kill;

@@ -6,8 +6,7 @@ module crs_hash_table_checker #(
     parameter int MARK_AT = 0,
     parameter int DATA_W  = 2,
     parameter int STASH   = 8,
-    parameter int ENTRY_W = 51,
-    parameter int ROW_W   = 7
+    parameter int ENTRY_W = 51
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -21,13 +20,9 @@ module crs_hash_table_checker #(
     input logic                    post_valid,
     input logic [     ENTRY_W-1:0] post_entry,
     input logic [STASH*DATA_W-1:0] stash_data,
-    input logic                    init_busy,
-    input logic                    lk_valid,
     input logic                    sweep_hold,
-    input logic [       ROW_W-1:0] sweep_row,
+    input logic                    sweep_due,
     input logic                    sweep_kill,
-    input logic                    stash_kill,
-    input logic                    move,
     input logic                    stash_swap,
     input logic [      DATA_W-1:0] swap_data
 );
@@ -86,28 +81,37 @@ module crs_hash_table_checker #(
   assert property (WALK == 0 || stash_old_mark == '0)
   else $error("stash entry %b carries the mark of an earlier walk", stash_old_mark);
 
-  // SWEEP PROGRESS
-  // Lookups, a walk and a chain of relocation moves can each keep the read port or the write
-  // buffer from the sweep for a long time. A relocation read that moves nothing takes at most
-  // every other cycle, and the buffer then empties in a few, so once none of the three has been
-  // seen for SWEEP_QUIET cycles the sweep must have taken a row or removed an entry in that time.
-  localparam int SWEEP_QUIET = 32;
-  logic [ROW_W-1:0] sweep_row_q;
-  logic [7:0] sweep_waited;
-  logic [7:0] lookup_quiet;
+  // SWEEP BOUND
+  // Once the sweep is due, its row must be done within SWEEP_ROW_CYCLES, plus SWEEP_KILL_CYCLES
+  // for each removal it posts and SWEEP_HOLD_CYCLES for each cycle in which an op holds it off.
+  // Relocation, walks and table reads earn nothing, so they cannot stretch the row.
+  localparam int SWEEP_ROW_CYCLES = 16;
+  localparam int SWEEP_KILL_CYCLES = 5;
+  localparam int SWEEP_HOLD_CYCLES = 3;
+  int due_cycles;
+  int due_kills;
+  int due_holds;
 
   always_ff @(posedge clk) begin
-    sweep_row_q <= sweep_row;
-    if (!rst_n || init_busy || sweep_kill || stash_kill || (sweep_row != sweep_row_q))
-      sweep_waited <= '0;
-    else if (sweep_waited != '1) sweep_waited <= sweep_waited + 1'b1;
-    if (!rst_n || init_busy || lk_valid || sweep_hold || walk_busy || move) lookup_quiet <= '0;
-    else if (lookup_quiet != '1) lookup_quiet <= lookup_quiet + 1'b1;
+    if (!rst_n || !sweep_due) begin
+      due_cycles <= 0;
+      due_kills  <= 0;
+      due_holds  <= 0;
+    end else begin
+      due_cycles <= due_cycles + 1;
+      due_kills  <= due_kills + int'(sweep_kill);
+      due_holds  <= due_holds + int'(sweep_hold);
+    end
   end
 
-  a_sweep_progress :
-  assert property (!(lookup_quiet >= 8'(SWEEP_QUIET) && sweep_waited >= 8'(SWEEP_QUIET)))
-  else $error("sweep made no progress in %0d quiet cycles", SWEEP_QUIET);
+  a_sweep_bound :
+  assert property (!(sweep_due && due_cycles >
+      SWEEP_ROW_CYCLES + SWEEP_KILL_CYCLES * due_kills + SWEEP_HOLD_CYCLES * due_holds))
+  else $error("due sweep row open for %0d cycles with %0d removals and %0d hold cycles",
+              due_cycles, due_kills, due_holds);
+
+  c_table_sweep_due :
+  cover property (sweep_due && due_cycles == 4);
 
   c_swap_old_mark :
   cover property (WALK != 0 && stash_swap && swap_data[M_SET] && (swap_data[M_PARITY] != walk_mark[0]));
@@ -125,8 +129,7 @@ bind crs_hash_table crs_hash_table_checker #(
     .MARK_AT(MARK_AT),
     .DATA_W (DATA_W),
     .STASH  (STASH),
-    .ENTRY_W(ENTRY_W),
-    .ROW_W  (ROW_W)
+    .ENTRY_W(ENTRY_W)
 ) u_hash_table_checker (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -140,13 +143,9 @@ bind crs_hash_table crs_hash_table_checker #(
     .post_valid(post_valid),
     .post_entry(post_entry),
     .stash_data(stash_data),
-    .init_busy (init_busy_reg),
-    .lk_valid  (lk_valid),
     .sweep_hold(sweep_hold),
-    .sweep_row (sweep_row_reg),
+    .sweep_due (sweep_due),
     .sweep_kill(sweep_kill),
-    .stash_kill(stash_kill),
-    .move      (move),
     .stash_swap(stash_swap),
     .swap_data (merged[swap_way_reg][DATA_W-1:0])
 );

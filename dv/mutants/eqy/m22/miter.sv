@@ -197,6 +197,7 @@ module table_miter (
         (u_gold.walk_row_reg == u_gate.walk_row_reg) &&
         (u_gold.swap_way_reg == u_gate.swap_way_reg) &&
         (u_gold.sweep_index_reg == u_gate.sweep_index_reg) &&
+        (u_gold.sweep_wait_reg == u_gate.sweep_wait_reg) &&
         (u_gold.walk_stash_reg == u_gate.walk_stash_reg) &&
         (u_gold.walk_last_reg == u_gate.walk_last_reg) &&
         (u_gold.walk_done_reg == u_gate.walk_done_reg) &&
