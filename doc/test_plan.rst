@@ -75,6 +75,9 @@ Features and their tests
    * - table windows (Table windows)
      - ``lookup table_read``, ``lookup read_load`` (answer within 200 cycles under back-to-back ops),
        ``top table_window``
+   * - removal of stale node and proxy entries (Registers, Node and proxy tables)
+     - ``top sweep_stale`` (entries read before their forget time and up to past the removal
+       bound, with every input at its highest op rate)
    * - proxy walk for supervision rounds (Supervision, Sending)
      - ``lookup proxy_walk``, ``lookup walk_relearn`` (a proxy that ages out and is learned again
        during a walk is handed over once), ``lookup walk_marks`` (six walks after relearning into
@@ -141,12 +144,25 @@ Features and their tests
    * - errors on ring B, a host frame kept off the ring (Errors, Reboot interval)
      - ``top cov_ring_b_errors``, ``top cov_reboot_host``
    * - express latency bound (Express latency bound)
-     - ``top express_latency``, ``top express_latency_60``, ``top express_priority`` (strict
-       priority), ``top express_priority_all``
+     - ``top express_latency``, ``top express_latency_60``, ``top express_worst`` (the bound's
+       terms realized at one output), ``top express_priority`` (strict priority),
+       ``top express_priority_all``
    * - counters under load, read in time and across reset (Counter timing, Registers, Clock and
        reset)
      - ``top counters_storm``, ``top counters_reset``, ``top counters_load``, ``top trunc_counts``,
        ``top hist_stash_victim``
+
+``sweep_stale`` learns a node on A and a proxy on the interlink in each of three rounds, among
+traffic at the highest op rate of the removal bound in Registers: supervision frames at line rate
+on A and B (a rule keeps them off the host), 60-byte frames at line rate from the interlink, and
+60-byte frames with a foreign SA from the host at one byte per cycle. ``TICK`` is 1,024 cycles and
+both forget times are 4 ticks. Each entry's slot is read through ``TBL_CMD`` over and over from its
+learning until 2,000 cycles past its bound. A read answers for one moment between its write and
+the read that sees ``busy`` clear, and the age it shows places the tick at which the age reaches
+the forget time, so the reads together pin that tick to within one read. A read that finds the
+slot empty before that tick, or the entry present once the bound has passed since it, fails the
+test, and so does an entry read valid again after it was gone. The log gives the longest time
+from the forget time to the first read without the entry, per table, beside the bound.
 
 Supervision in the top testbench
 --------------------------------
@@ -361,6 +377,25 @@ computed from the Express latency bound, and the log shows it beside the measure
 fails when a measured maximum exceeds its bound, when a conforming express frame is missing, or when
 the flow set does not fit the express quota. The frames each policer passed are also checked against
 the arrival curve of Policers.
+
+``express_worst`` builds the case the bound describes at the host output. A, B and the interlink
+each send four normal frames of 1,536 bytes to the host, so its normal queue stays full, and the
+host output drains at line rate with 24 byte times after every frame, as a MAC does. ``MAXF_EXP``
+is 60, so every express frame takes 84 wire bytes at most. Each of the three express flows (one
+policed express rule per input, sigma 925 bytes, rho 0.005 byte per cycle, C at line rate) then
+sends its whole bucket of twelve 60-byte frames, and a thirteenth that its policer must drop. The
+bursts start when the host output reaches beat 1,400 of a normal frame, timed from the ports so
+that their first byte 23 comes a few cycles after that frame's last beat, when the output has
+already chosen the next normal frame. Every express frame then waits for one whole normal frame and
+for the others' bursts. In each of three rounds one flow starts 8 cycles late, so that its last
+frame is the last one served. The test fails when:
+
+* a round did not build the case (the frame ahead of its first express frame is not a 1,536-byte
+  normal frame chosen at most 48 cycles before the round's first byte 23);
+* a flow's measured maximum exceeds its ``D_i``, or lies a whole normal frame (4,160 cycles) or
+  more below it, so that one more normal frame ahead of an express frame could go unseen;
+* the host output starts a normal frame while an express frame is surely queued, or meets fewer
+  such choices than the rounds' 108 express frames.
 
 ``cls_random_police`` draws rules as ``cls_random`` does, with the police action on about half of
 them and random (sigma, rho, C) on most of their policers. The first policed rule of each round keeps

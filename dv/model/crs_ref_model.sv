@@ -281,6 +281,7 @@ module crs_ref_model;
   int          pol_open_drops      [RULES];  // open frames found dropped by earlier syncs
   longint      passed_cycle        [RULES] [$];  // header cycle of each debited frame
   longint      passed_wire         [RULES] [$];
+  longint      pol_written         [RULES] [$];  // cycle of each policer write
 
   int unsigned saved_rule_frames   [RULES];
   int unsigned saved_rule_policed  [RULES];
@@ -425,6 +426,7 @@ module crs_ref_model;
     pol_open_capped[r][0] = 1;
     pol_open_capped[r][1] = 1;
     pol_stamp[r] = now;
+    pol_written[r].push_back(now);
   endfunction
 
   // Debits whose op may not have reached the policer yet

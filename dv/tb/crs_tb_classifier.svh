@@ -940,6 +940,16 @@ function automatic real express_curve(real at[3], real slope[3], real t);
   return lowest;
 endfunction
 
+// The three lines of flow i's arrival curve at its output
+function automatic void express_lines(int i, output real at[3], output real slope[3]);
+  at[0] = express_flows[i].burst;
+  slope[0] = express_flows[i].rho;
+  at[1] = 1566.0 + 32.0 * express_flows[i].peak + express_flows[i].inputs * express_flows[i].work;
+  slope[1] = express_flows[i].peak;
+  at[2] = express_flows[i].inputs * express_flows[i].work;
+  slope[2] = express_flows[i].inputs * express_flows[i].input_rate;
+endfunction
+
 // D_i of the Express latency bound, rates in wire bytes per cycle. These flows are cut through
 // and take no host frames, so J_i is 0 and the input line applies.
 function automatic void express_bounds();
@@ -965,12 +975,7 @@ function automatic void express_bounds();
       g -= express_flows[j].rho;
       others += express_flows[j].burst;
     end
-    at[0] = express_flows[i].burst;
-    slope[0] = express_flows[i].rho;
-    at[1] = 1566.0 + 32.0 * express_flows[i].peak + express_flows[i].inputs * express_flows[i].work;
-    slope[1] = express_flows[i].peak;
-    at[2] = express_flows[i].inputs * express_flows[i].work;
-    slope[2] = express_flows[i].inputs * express_flows[i].input_rate;
+    express_lines(i, at, slope);
 
     // Largest horizontal distance, at t = 0 or where two lines meet
     h = express_curve(at, slope, 0.0) / g;
@@ -983,6 +988,57 @@ function automatic void express_bounds();
     end
     express_flows[i].bound   = 96.0 + (1566.0 + others) / g + 3.0 + 3.0 + h;
     express_flows[i].service = g;
+  end
+endfunction
+
+// A policer write fills both buckets, so no arrival curve spans one
+function automatic bit policer_written_between(int r, longint first, longint last);
+  foreach (u_model.pol_written[r][k])
+  if (u_model.pol_written[r][k] > first && u_model.pol_written[r][k] <= last) return 1;
+  return 0;
+endfunction
+
+// The wire bytes of a flow's frames at each output, counted at their byte 23, stay under the
+// arrival curve of the Express latency bound
+function automatic void express_output_curve(int f);
+  real at[3];
+  real slope[3];
+  real span;
+  real work;
+  int chosen[$];
+  express_lines(f, at, slope);
+  for (int out_port = 0; out_port < 4; out_port++) begin
+    chosen.delete();
+    foreach (u_model.items[i])
+    if (u_model.items[i].matched && u_model.items[i].express &&
+        u_model.items[i].rule == express_flows[f].rule && u_model.items[i].out_port == out_port)
+      chosen.push_back(i);
+    chosen.sort() with (u_model.items[item].in_header);
+    foreach (chosen[a]) begin
+      work = 0;
+      for (int b = a; b < chosen.size(); b++) begin
+        if (policer_written_between(
+                express_flows[f].rule,
+                u_model.items[chosen[a]].in_header,
+                u_model.items[chosen[b]].in_header
+            ))
+          break;
+        work += real'((u_model.items[chosen[b]].data.size() < 60 ? 60 :
+                       u_model.items[chosen[b]].data.size()) + 24);
+        span = real'(u_model.items[chosen[b]].in_header - u_model.items[chosen[a]].in_header);
+        if (work > express_curve(at, slope, span))
+          fail($sformatf(
+               "express flow %0d brought %0.0f wire bytes to output %0d in %0.0f cycles, curve %0.1f",
+               f,
+               work,
+               out_port,
+               span,
+               express_curve(
+                   at, slope, span
+               )
+               ));
+      end
+    end
   end
 endfunction
 
@@ -1041,6 +1097,8 @@ task automatic check_express();
     for (int i = 0; i < u_model.passed_cycle[r].size(); i++) begin
       window_bytes = 0;
       for (int j = i; j < u_model.passed_cycle[r].size(); j++) begin
+        if (policer_written_between(r, u_model.passed_cycle[r][i], u_model.passed_cycle[r][j]))
+          break;
         window_bytes += u_model.passed_wire[r][j];
         span  = real'(u_model.passed_cycle[r][j] - u_model.passed_cycle[r][i]);
         curve = express_flows[f].sigma_eff + express_flows[f].rho * span;
@@ -1057,6 +1115,7 @@ task automatic check_express();
                ));
       end
     end
+    express_output_curve(f);
   end
 endtask
 

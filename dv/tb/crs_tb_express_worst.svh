@@ -26,11 +26,17 @@ localparam int WORST_OPEN = 48;  // most cycles from the choice to the first byt
 localparam bit [15:0] WORST_TYPE = 16'h88B8;
 
 bit worst_case;
+int worst_lead;
+int worst_late;
 longint worst_start[WORST_ROUNDS];  // first express source start of each round
 longint worst_end[WORST_ROUNDS];
 int worst_late_flow[WORST_ROUNDS];
 
-initial worst_case = 0;
+initial begin
+  worst_case = 0;
+  if (!$value$plusargs("worst_lead=%d", worst_lead)) worst_lead = WORST_LEAD;
+  if (!$value$plusargs("worst_late=%d", worst_late)) worst_late = WORST_LATE;
+end
 
 function automatic bit [47:0] worst_source(int flow, bit express);
   if (flow == 2) return proxy_mac(20 + express);
@@ -135,13 +141,13 @@ task automatic worst_round(int round);
 
   // Every bucket's worth at once, just after the output chooses its next normal frame
   worst_wait_trigger(last_due);
-  burst_start = last_due + WORST_LEAD - WORST_BYTE23;
+  burst_start = last_due + worst_lead - WORST_BYTE23;
   worst_late_flow[round] = round % 3;
   worst_start[round] = burst_start;
   for (int f = 0; f < 3; f++)
     for (int k = 0; k <= WORST_BURST; k++)
       send(f, worst_express_frame(f), 0,
-           burst_start + (f == worst_late_flow[round] ? WORST_LATE : 0));
+           burst_start + (f == worst_late_flow[round] ? worst_late : 0));
   drain();
   worst_end[round] = cycle;
 endtask
