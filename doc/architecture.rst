@@ -275,6 +275,20 @@ removal bound of the specification follows from it.
 * In that time each issue slot without an op gives the stash sweep a cycle unless a row removal
   takes it, so the stash is checked many times over.
 
+The formal task bounds a due row of a 2-row table with the walk, an 8-entry stash and a wait of one
+cycle, with ops, table reads and idle slots chosen freely in every issue slot, MACs drawn from four
+values and ages below four ticks. It is bounded at depth 48, which is 24 clock cycles because the
+stash clock gates take two solver steps per cycle. A copy of the table without the precedence also
+passes at that depth, so the formal task covers the start of a due row, and whole rows are covered
+by the assertion in simulation.
+
+The unit test ``lookup sweep_starve`` holds one proxy in the stash behind four equally young
+candidates, so relocation reads in every idle slot, runs walks back to back over a table whose
+other proxies all age out at one tick, reads table slots without pause, and sends frames on all four
+inputs at the rates above. All 16 watched proxies must be removed within 23,600 cycles of their
+expiry. On seeds 1 to 3 the last was removed after 5,942, 5,408 and 5,748 cycles. On the table
+without the precedence, only 7, 11 and 7 of the 16 were removed within the bound.
+
 Classifier and policers
 -----------------------
 

@@ -1262,6 +1262,8 @@ module crs_lookup_tb;
     repeat (100) @(negedge clk);
   endtask
 
+  `include "crs_lookup_sweep.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sup_learn";
@@ -1306,6 +1308,7 @@ module crs_lookup_tb;
       "walk_marks": test_walk_marks();
       "walk_race":  test_walk_race();
       "walk_swap":  test_walk_swap();
+      "sweep_starve": test_sweep_starve();
       default:      fail("unknown test");
     endcase
     repeat (20) @(negedge clk);
