@@ -46,8 +46,10 @@ Units
      - ``crs_history``
      - duplicate discard over three bitmaps, pending records
    * - Node and proxy tables
-     - ``crs_lookup_tables``, ``crs_hash_table``, ``crs_hash_mac``
-     - ring nodes and proxies, learning, proxy sequence counters, stash, relocation, sweep
+     - ``crs_lookup_tables``, ``crs_lookup_tables_age``, ``crs_lookup_tables_window``,
+       ``crs_hash_table``, ``crs_hash_mac``
+     - ring nodes and proxies, learning, proxy sequence counters, table window, stash, relocation,
+       sweep
    * - Crossbar
      - ``crs_xbar``
      - Latin-square calendar, registered outputs
@@ -126,7 +128,7 @@ the cycle after issue.
 
 A node or proxy table read addresses one way and row in stage 1 instead of the hashed rows, takes
 the merged entry in stage 2 (RAM, write buffer and stash) and formats the ten ``TBL_DATA`` words in
-stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
+stage 3 (``crs_lookup_tables_window``), so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
 way, because the table shows a slot through the select of its lookup result, and the RAM read
 then goes unused. The supervision op registers, the table window registers and the record of the
 provisional proxy load only for their own ops, so each bank sits behind a clock gate. A history read is handed to the
