@@ -107,8 +107,7 @@ module crs_hash_table_checker #(
   a_sweep_bound :
   assert property (!(sweep_due && due_cycles >
       SWEEP_ROW_CYCLES + SWEEP_KILL_CYCLES * due_kills + SWEEP_HOLD_CYCLES * due_holds))
-  else $error("due sweep row open for %0d cycles with %0d removals and %0d hold cycles",
-              due_cycles, due_kills, due_holds);
+  else $error("due row open %0d cycles, %0d removals, %0d holds", due_cycles, due_kills, due_holds);
 
   c_table_sweep_due :
   cover property (sweep_due && due_cycles == 4);

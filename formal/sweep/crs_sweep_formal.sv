@@ -10,31 +10,31 @@ module crs_sweep_formal #(
     parameter int STAMP_W    = `CRS_STAMP_W,
     parameter int SWEEP_WAIT = 1
 ) (
-    input logic                   clk,
-    input logic [            1:0] slot_kind,    // idle, frame or supervision op, table read
-    input logic                   read_first,   // op reads one cycle after issue
-    input logic                   read_second,  // op reads two cycles after issue
-    input logic                   write_op,     // op posts a write three cycles after issue
-    input logic [            1:0] lk_key,       // MAC drawn from four values
-    input logic [      ROW_W-1:0] lk_row,
-    input logic [            3:0] way_fresh,
-    input logic [            3:0] way_keep,
-    input logic [      STASH-1:0] stash_fresh,
-    input logic [      STASH-1:0] stash_keep,
-    input logic [            7:0] way_rank,     // ages below four ticks
-    input logic [    2*STASH-1:0] stash_rank,
-    input logic                   peek_stash,
-    input logic [            1:0] peek_way,
-    input logic [    STASH_W-1:0] peek_index,
-    input logic                   wr_stash,
-    input logic [            1:0] wr_way,
-    input logic [      ROW_W-1:0] wr_row,
-    input logic [    STASH_W-1:0] wr_index,
-    input logic                   wr_live,
-    input logic [            1:0] wr_key,
-    input logic [     DATA_W-1:0] wr_data,
-    input logic                   walk_start,
-    input logic                   walk_ready
+    input logic               clk,
+    input logic [        1:0] slot_kind,    // idle, frame or supervision op, table read
+    input logic               read_first,   // op reads one cycle after issue
+    input logic               read_second,  // op reads two cycles after issue
+    input logic               write_op,     // op posts a write three cycles after issue
+    input logic [        1:0] lk_key,       // MAC drawn from four values
+    input logic [  ROW_W-1:0] lk_row,
+    input logic [        3:0] way_fresh,
+    input logic [        3:0] way_keep,
+    input logic [  STASH-1:0] stash_fresh,
+    input logic [  STASH-1:0] stash_keep,
+    input logic [        7:0] way_rank,     // ages below four ticks
+    input logic [2*STASH-1:0] stash_rank,
+    input logic               peek_stash,
+    input logic [        1:0] peek_way,
+    input logic [STASH_W-1:0] peek_index,
+    input logic               wr_stash,
+    input logic [        1:0] wr_way,
+    input logic [  ROW_W-1:0] wr_row,
+    input logic [STASH_W-1:0] wr_index,
+    input logic               wr_live,
+    input logic [        1:0] wr_key,
+    input logic [ DATA_W-1:0] wr_data,
+    input logic               walk_start,
+    input logic               walk_ready
 );
 
   // Bound under check, the same as a_sweep_bound in the hashed table checker
@@ -66,10 +66,10 @@ module crs_sweep_formal #(
   logic init_done;
   logic wr_room;
 
-  wire open = init_done && open_q;
-  wire issue_op = open && (slot_kind == KIND_OP);
-  wire issue_read = open && (slot_kind == KIND_READ);
-  wire relocate_slot = open && (slot_kind == KIND_IDLE);
+  wire  open = init_done && open_q;
+  wire  issue_op = open && (slot_kind == KIND_OP);
+  wire  issue_read = open && (slot_kind == KIND_READ);
+  wire  relocate_slot = open && (slot_kind == KIND_IDLE);
 
   // An op that posts a write is issued only with room in the buffer.
   always_comb begin
@@ -103,14 +103,18 @@ module crs_sweep_formal #(
     end
   end
 
-  logic read2_now_q;
+  logic read2_late_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) read2_now_q <= 1'b0;
-    else read2_now_q <= read2_q;
+    if (!rst_n) read2_late_q <= 1'b0;
+    else read2_late_q <= read2_q;
   end
 
-  wire lk_valid = read1_q || read2_now_q || table1_q;
+  wire lk_valid = read1_q || read2_late_q || table1_q;
+  wire sweep_hold = op2_q || op3_q;
+  wire wr_valid = write3_q;
+
+  // MACS AND AGES
   wire [47:0] lk_mac = {46'd0, lk_key};
   wire [47:0] wr_mac = {46'd0, wr_key};
   logic [4*STAMP_W-1:0] way_age;
@@ -120,29 +124,25 @@ module crs_sweep_formal #(
     for (int w = 0; w < 4; w++) way_age[w*STAMP_W+:STAMP_W] = STAMP_W'(way_rank[2*w+:2]);
     for (int e = 0; e < STASH; e++) stash_age[e*STAMP_W+:STAMP_W] = STAMP_W'(stash_rank[2*e+:2]);
   end
-  wire sweep_hold = op2_q || op3_q;
-  wire wr_valid = write3_q;
 
   // TABLE
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                          res_hit;
-  logic                          res_free;
-  logic                          res_stash;
-  logic [                   1:0] res_way;
-  logic [             ROW_W-1:0] res_row;
-  logic [           STASH_W-1:0] res_index;
-  logic [            DATA_W-1:0] res_data;
-  logic                          res_reuse;
-  logic [          4*DATA_W-1:0] way_data;
-  logic [      STASH*DATA_W-1:0] stash_data;
-  logic [           48+DATA_W:0] peek_entry;
-  logic                          live_drop;
-  logic                          walk_valid;
-  logic [                  47:0] walk_mac;
-  logic                          walk_done;
-  logic                          walk_begin;
-  logic [                   1:0] walk_mark;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    res_hit;
+  logic                    res_free;
+  logic                    res_stash;
+  logic [             1:0] res_way;
+  logic [       ROW_W-1:0] res_row;
+  logic [     STASH_W-1:0] res_index;
+  logic [      DATA_W-1:0] res_data;
+  logic                    res_reuse;
+  logic [    4*DATA_W-1:0] way_data;
+  logic [STASH*DATA_W-1:0] stash_data;
+  logic [     48+DATA_W:0] peek_entry;
+  logic                    live_drop;
+  logic                    walk_valid;
+  logic [            47:0] walk_mac;
+  logic                    walk_done;
+  logic                    walk_begin;
+  logic [             1:0] walk_mark;
 
   crs_hash_table #(
       .ROWS      (ROWS),
