@@ -838,6 +838,11 @@ The 1,566 bytes in ``theta_out,i`` are one maximum normal frame, which an expres
 just started, because the output does not preempt it. The others' bursts ``s_j`` and the others'
 rates, taken out of ``g_i``, are what the output may serve ahead of flow ``i``.
 
+A frame sent again after a prediction mismatch (see `Egress editing`_) takes its output twice, once
+cut and once whole, with no choice in between. At a ring output that takes interlink frames of a
+predicted type the bound therefore counts such a frame twice: the maximum normal frame in
+``theta_out,i`` is 3,132 bytes, and a flow of such frames has ``M_i`` and ``r_i`` doubled.
+
 For a flow of frames of 60 bytes or more from one ring port that gain no tag, with ``C_i`` at or
 above line rate, the third line is the lowest at first and
 

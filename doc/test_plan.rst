@@ -376,7 +376,9 @@ simultaneous bursts while every input runs at line rate with normal traffic. Eac
 computed from the Express latency bound, and the log shows it beside the measured maximum. The test
 fails when a measured maximum exceeds its bound, when a conforming express frame is missing, or when
 the flow set does not fit the express quota. The frames each policer passed are also checked against
-the arrival curve of Policers.
+the arrival curve of Policers, and the wire bytes each flow brings to its output against the
+arrival curve of Express latency bound, both from the last policer write on, because a write fills
+the buckets.
 
 ``express_worst`` builds the case the bound describes at the host output. A, B and the interlink
 each send four normal frames of 1,536 bytes to the host, so its normal queue stays full, and the
