@@ -47,8 +47,10 @@ Units
      - ``crs_history``
      - duplicate discard over three bitmaps, pending records
    * - Node and proxy tables
-     - ``crs_lookup_tables``, ``crs_hash_table``, ``crs_hash_mac``
-     - ring nodes and proxies, learning, proxy sequence counters, stash, relocation, sweep
+     - ``crs_lookup_tables``, ``crs_lookup_tables_age``, ``crs_lookup_tables_window``,
+       ``crs_hash_table``, ``crs_hash_mac``
+     - ring nodes and proxies, learning, proxy sequence counters, table window, stash, relocation,
+       sweep
    * - Crossbar
      - ``crs_xbar``
      - Latin-square calendar, registered outputs
@@ -139,7 +141,7 @@ the cycle after issue.
 
 A node or proxy table read addresses one way and row in stage 1 instead of the hashed rows, takes
 the merged entry in stage 2 (RAM, write buffer and stash) and formats the ten ``TBL_DATA`` words in
-stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
+stage 3 (``crs_lookup_tables_window``), so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
 way, because the table shows a slot through the select of its lookup result, and the RAM read
 then goes unused. The supervision op registers, the table window registers and the record of the
 provisional proxy load only for their own ops, so each bank sits behind a clock gate. A history read is handed to the
@@ -168,7 +170,7 @@ and never a loop. A swap takes only an entry last seen longer ago than the one i
 fall along a chain of swaps, and entries that share all their candidates settle instead of trading
 places in every idle slot. The sweep reads a row only in a RAM cycle with no lookup and no relocation, and
 posts a removal only when no op sits between its read and its write, so it never overwrites an
-update in flight. Relocation and the sweep start only while the write buffer holds at most one
+update in flight (see `Aging sweep`_). Relocation and the sweep start only while the write buffer holds at most one
 entry, so they never take the room that learning ops wait for. A provisional proxy is never moved,
 displaced or swept.
 
@@ -247,6 +249,60 @@ The node table is never walked and has no marks.
    * - ``sup_walk_done``
      - out
      - one-cycle pulse after the last MAC of the walk
+
+Aging sweep
+-----------
+
+Each table runs its own sweep in ``crs_hash_table``. The sweep reads one row in a RAM cycle that no
+lookup, relocation read, buffer drain or walk read needs, and reads a row again only after the
+result of its previous read. If the row holds a stale entry, the sweep posts the removal of the
+lowest such way and reads the row again. The row is done when a read finds nothing stale. The stash
+is checked one entry per cycle, in every cycle in which no op sits between its read and its write
+and neither a relocation result nor a row removal takes the cycle. Staleness comes from
+``crs_lookup_tables_age``, one instance per table, which applies the forget time to the candidate
+and stash entries of every read.
+
+Relocation and the walk could take every RAM cycle that lookups leave. So once the sweep has waited
+16 cycles for its row it is due, and until the row is done relocation starts no move and the walk
+reads no row. Table reads keep their issue slots. A table read uses the RAM in the first cycle after
+its slot and leaves the second to the sweep, so it never keeps the sweep from reading. Holding table
+reads back would tie their 200-cycle answer bound to the sweep, which lookups can hold off for as
+long as they take every RAM cycle.
+
+Once due, a row is done within 16 cycles, plus 5 cycles for each removal and 3 for each cycle in
+which an op holds the sweep off. A frame op or supervision op holds both sweeps for two cycles
+(stages 2 and 3). ``a_sweep_bound`` in ``crs_hash_table_checker`` asserts this on every bench under
+any load, and ``make formal`` checks it on a small table (``formal/sweep/crs_sweep.sby``). The
+removal bound of the specification follows from it.
+
+* The inputs raise at most λ = 8/224 + 2/60 ops per cycle. Ring A and ring B raise three per
+  224-cycle frame (header, end and supervision op), the interlink two, and the host input two per
+  60 cycles at one byte per cycle. At most 31 more ops can issue in any window: 16 from the ingress
+  op queues, 5 from the supervision queues, and one per op kind and input for the phase.
+* A row takes at most 16 cycles of waiting, one for its last result, 16 more, 5 for each of at most
+  four removals, and 3 for each hold cycle, which is 53 cycles and the holds. With a forget time of at
+  least 1,024 cycles an entry written or moved during a row's visit stays fresh for the visit (at
+  most 419 cycles), so a visit removes at most the four entries it found.
+* n rows therefore take at most (53 n + 6 × 32) / (1 - 6 λ) cycles. After an entry expires, the
+  sweep finishes its current row and reaches every row once more within rows + 1 visits, which is
+  12,001 cycles for the node table (129 visits) and 23,584 cycles for the proxy table (257 visits).
+  The specification states 12,100 and 23,600.
+* In that time each issue slot without an op gives the stash sweep a cycle unless a row removal
+  takes it, so the stash is checked many times over.
+
+The formal task bounds a due row of a 2-row table with the walk, an 8-entry stash and a wait of one
+cycle, with ops, table reads and idle slots chosen freely in every issue slot, MACs drawn from four
+values and ages below four ticks. It is bounded at depth 48, which is 24 clock cycles because the
+stash clock gates take two solver steps per cycle. A copy of the table without the precedence also
+passes at that depth, so the formal task covers the start of a due row, and whole rows are covered
+by the assertion in simulation.
+
+The unit test ``lookup sweep_starve`` holds one proxy in the stash behind four equally young
+candidates, so relocation reads in every idle slot, runs walks back to back over a table whose
+other proxies all age out at one tick, reads table slots without pause, and sends frames on all four
+inputs at the rates above. All 16 watched proxies must be removed within 23,600 cycles of their
+expiry. On seeds 1 to 3 the last was removed after 5,942, 5,408 and 5,748 cycles. On the table
+without the precedence, only 7, 11 and 7 of the 16 were removed within the bound.
 
 Classifier and policers
 -----------------------

@@ -1338,6 +1338,7 @@ module crs_lookup_tb;
       while (!tbl_rsp_valid) @(negedge clk);
     end
   endtask
+  `include "crs_lookup_sweep.svh"
 
   // MAIN
   initial begin
@@ -1384,6 +1385,7 @@ module crs_lookup_tb;
       "walk_race":  test_walk_race();
       "walk_swap":  test_walk_swap();
       "issue_phase": test_issue_phase();
+      "sweep_starve": test_sweep_starve();
       default:      fail("unknown test");
     endcase
     repeat (20) @(negedge clk);
