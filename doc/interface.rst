@@ -397,8 +397,8 @@ debit of that policer sets the buckets full, less the debit.
   discard subtracts ``w`` from both levels at its end, good or bad. A twin discarded as a duplicate in
   every direction, or a frame dropped for any other reason, subtracts nothing.
 
-The phase of the refill is free. A frame's check takes place within 40 cycles after its byte 23 is
-accepted, and its debit within 64 cycles after its last byte, so a level seen from the ports is known
+The phase of the refill is free. A frame's check takes place within 42 cycles after its byte 23 is
+accepted, and its debit within 66 cycles after its last byte, so a level seen from the ports is known
 to within one refill and the ops still on their way.
 
 Each input issues a frame's end before its next header, so at most one passed frame per input is
@@ -496,8 +496,8 @@ update lies further in the past than its own. A move keeps both entries' windows
 entry from the ways takes the stash slot that was left. A move never overwrites and is not counted.
 A stash entry whose four candidates are live and younger than itself therefore stays in the stash.
 
-A frame's header test takes place within 40 cycles after its byte 23 is accepted, and its commit or
-clear within 64 cycles after its last byte, like the policer check and debit of the same frame.
+A frame's header test takes place within 42 cycles after its byte 23 is accepted, and its commit or
+clear within 66 cycles after its last byte, like the policer check and debit of the same frame.
 
 Each header and end-of-frame op has one time, the number of ticks up to and including the second
 cycle after it issues. It measures every age against that time and stamps what it writes with it.
@@ -610,7 +610,7 @@ Otherwise the next frame may be of either class. A frame sent again after a pred
 
 A frame counts as queued at an output no later than:
 
-* 48 cycles after its byte 23 is accepted at its input, when it cuts through;
+* 50 cycles after its byte 23 is accepted at its input, when it cuts through;
 * 96 cycles after its last byte is accepted at its input, when it is held until complete.
 
 Every frame, held or not, is admitted or refused within the first bound. A frame refused at
@@ -1056,11 +1056,12 @@ bit set. The command is taken from the register value after the write, so a byte
 keeps its old field. A write with no strobe starts nothing. A refused write (``POL_CMD`` with ``C``
 at or below ``rho``, ``TBL_CMD`` while busy) changes nothing, the command register included.
 
-* A commit (``RULE_CMD``) or policer write (``POL_CMD``) answers in the cycle after acceptance like
+* A commit (``RULE_CMD``) or policer write (``POL_CMD``) answers two cycles after acceptance, like
   any other write.
 * A load (``RULE_CMD`` or ``POL_CMD`` with bit 8 clear) holds its write response until the staging
-  registers, and for a policer ``POL_LEVEL_C`` and ``POL_LEVEL_P``, hold the loaded values. The
-  response comes three cycles after acceptance, and no other write is accepted meanwhile.
+  registers, and for a policer ``POL_LEVEL_C`` and ``POL_LEVEL_P``, hold the loaded values. They
+  are the values the rule or policer held two cycles after acceptance. The response comes four
+  cycles after acceptance, and no other write is accepted meanwhile.
 * A ``TBL_CMD`` write answers at once, and ``busy`` reads 1 from the write response until
   ``TBL_DATA`` holds the result.
 

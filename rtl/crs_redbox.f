@@ -15,6 +15,8 @@ rtl/crs_lookup_classifier.v
 rtl/crs_lookup_tables_window.v
 rtl/crs_lookup_tables_age.v
 rtl/crs_lookup_tables.v
+rtl/crs_lookup_stage.v
+rtl/crs_lookup_decision.v
 rtl/crs_lookup.v
 rtl/crs_xbar.v
 rtl/crs_egress_queue_pages.v
@@ -22,6 +24,11 @@ rtl/crs_egress_queue_writer.v
 rtl/crs_egress_queue_reader.v
 rtl/crs_egress_queue.v
 rtl/crs_egress_editor.v
+rtl/crs_csr_axil.v
+rtl/crs_csr_command.v
+rtl/crs_csr_staging.v
+rtl/crs_csr_regs.v
+rtl/crs_csr_table.v
 rtl/crs_csr_counters.v
 rtl/crs_csr.v
 rtl/crs_sup_tx.v

@@ -243,8 +243,8 @@ module crs_ref_model;
   // called and is counted in police_ambiguous, which fails the test.
   localparam longint PEAK_DEPTH = 1566;
   localparam longint REFILL_CYCLES = 32;
-  localparam longint HEADER_SLACK = 40;  // byte 23 to the policer check
-  localparam longint END_SLACK = 64;  // tlast to the debit
+  localparam longint HEADER_SLACK = 42;  // byte 23 to the policer check
+  localparam longint END_SLACK = 66;  // tlast to the debit
   localparam longint ONE_BYTE = 65536;
 
   longint      pol_sigma           [RULES];
@@ -746,7 +746,7 @@ module crs_ref_model;
   // does not see frames leave, so only an output held without tready has a lower bound.
   localparam int PAGES = 256;
   localparam int PAGE_BYTES = 64;
-  localparam longint ADMIT_WINDOW = 48;
+  localparam longint ADMIT_WINDOW = 50;
   localparam int HEAD_READ_PAGES = 2;  // pages the head of a held output may have given back
   localparam int ADM_PENDING = 0;
   localparam int ADM_IN = 1;
