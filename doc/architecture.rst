@@ -301,8 +301,8 @@ The unit test ``lookup sweep_starve`` holds one proxy in the stash behind four e
 candidates, so relocation reads in every idle slot, runs walks back to back over a table whose
 other proxies all age out at one tick, reads table slots without pause, and sends frames on all four
 inputs at the rates above. All 16 watched proxies must be removed within 23,600 cycles of their
-expiry. On seeds 1 to 3 the last was removed after 5,942, 5,408 and 5,748 cycles. On the table
-without the precedence, only 7, 11 and 7 of the 16 were removed within the bound.
+expiry. On seeds 1 and 2 the last was removed after 5,618 and 5,672 cycles. On the RTL before the
+precedence, seeds 1 to 3 saw only 7, 11 and 7 of the 16 removed within the bound.
 
 Classifier and policers
 -----------------------
