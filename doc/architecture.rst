@@ -302,7 +302,7 @@ candidates, so relocation reads in every idle slot, runs walks back to back over
 other proxies all age out at one tick, reads table slots without pause, and sends frames on all four
 inputs at the rates above. All 16 watched proxies must be removed within 23,600 cycles of their
 expiry. On seeds 1 and 2 the last was removed after 5,618 and 5,672 cycles. On the RTL before the
-precedence, seeds 1 to 3 saw only 7, 11 and 7 of the 16 removed within the bound.
+precedence, seeds 1 to 3 saw only 7, 5 and 7 of the 16 removed within the bound.
 
 Classifier and policers
 -----------------------
