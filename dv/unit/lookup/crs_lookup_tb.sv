@@ -1338,6 +1338,7 @@ module crs_lookup_tb;
       while (!tbl_rsp_valid) @(negedge clk);
     end
   endtask
+
   `include "crs_lookup_sweep.svh"
 
   // MAIN
