@@ -99,7 +99,8 @@ model:
 
 # PLACEMENT STUDY
 # Places named and random source populations in the history, node and proxy tables with the
-# specification's hash and rules, and fails on a history stash overwrite or a refused entry.
+# specification's hash and rules. It fails on a refused entry or an overwrite in a named population,
+# and lists the study populations that overwrite as a known issue.
 placement:
 	$(PYTHON) dv/model/crs_placement.py
 
