@@ -275,18 +275,22 @@ which an op holds the sweep off. A frame op or supervision op holds both sweeps 
 any load, and ``make formal`` checks it on a small table (``formal/sweep/crs_sweep.sby``). The
 removal bound of the specification follows from it.
 
-* The inputs raise at most λ = 8/224 + 2/60 ops per cycle. Ring A and ring B raise three per
+* The inputs raise at most λ = 8/224 + 2/24 ops per cycle. Ring A and ring B raise three per
   224-cycle frame (header, end and supervision op), the interlink two, and the host input two per
-  60 cycles at one byte per cycle. At most 31 more ops can issue in any window: 16 from the ingress
+  24 cycles, with frames of 24 bytes at one byte per cycle. At most 31 more ops can issue in any window: 16 from the ingress
   op queues, 5 from the supervision queues, and one per op kind and input for the phase.
 * A row takes at most 16 cycles of waiting, one for its last result, 16 more, 5 for each of at most
   four removals, and 3 for each hold cycle, which is 53 cycles and the holds. With a forget time of at
   least 1,024 cycles an entry written or moved during a row's visit stays fresh for the visit (at
-  most 419 cycles), so a visit removes at most the four entries it found.
+  most 419 cycles), so a visit removes at most the four entries it found. The one exception is a
+  stash entry that relocation moves into a slot the visit has just emptied and that expires before
+  the visit ends. It is a fifth removal in that row, and the count per pass rather than per row
+  has not been derived again for it.
 * n rows therefore take at most (53 n + 6 × 32) / (1 - 6 λ) cycles. After an entry expires, the
   sweep finishes its current row and reaches every row once more within rows + 1 visits, which is
-  12,001 cycles for the node table (129 visits) and 23,584 cycles for the proxy table (257 visits).
-  The specification states 12,100 and 23,600.
+  24,602 cycles for the node table (129 visits) and 48,346 cycles for the proxy table (257 visits).
+  The specification states 24,700 and 48,400. With host frames of 60 bytes or more, as in
+  ``lookup sweep_starve``, the same count gives 12,001 and 23,584 cycles.
 * In that time each issue slot without an op gives the stash sweep a cycle unless a row removal
   takes it, so the stash is checked many times over.
 
@@ -300,8 +304,8 @@ by the assertion in simulation.
 The unit test ``lookup sweep_starve`` holds one proxy in the stash behind four equally young
 candidates, so relocation reads in every idle slot, runs walks back to back over a table whose
 other proxies all age out at one tick, reads table slots without pause, and sends frames on all four
-inputs at the rates above. All 16 watched proxies must be removed within 23,600 cycles of their
-expiry. On seeds 1 and 2 the last was removed after 5,618 and 5,672 cycles. On the RTL before the
+inputs at the rates above with host frames of 60 bytes. All 16 watched proxies must be removed within
+23,600 cycles of their expiry. On seeds 1 and 2 the last was removed after 5,618 and 5,672 cycles. On the RTL before the
 precedence, seeds 1 to 3 saw only 7, 5 and 7 of the 16 removed within the bound.
 
 Classifier and policers

@@ -1112,16 +1112,16 @@ at least once in 61,440 cycles with the ring ports at line rate, so a history en
 live again. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
 
 A node or proxy entry reads as live again when its age wraps, 65,536 ticks after its last update.
-Its sweep removes it, from a way or from the stash, within 12,100 cycles (node table) or 23,600
+Its sweep removes it, from a way or from the stash, within 24,700 cycles (node table) or 48,400
 cycles (proxy table) after the tick at which its age reaches the forget time. The bound holds at
 any traffic the inputs can carry, with table window reads, relocation and the proxy walk running
 beside it, as long as the forget time is at least 1,024 cycles (``NODE_FORGET`` or
 ``PROXY_FORGET`` times ``TICK``, with a ``TICK`` of 0 taken as 1). That traffic is ring A, ring B
 and the interlink at line rate with frames of 60 bytes or more, supervision frames among them on A
-and B, and the host input at up to one byte per cycle. A node entry therefore never reads as live
-again while (65,536 - ``NODE_FORGET``) times ``TICK`` is more than 12,100, and a proxy entry while
-(65,536 - ``PROXY_FORGET``) times ``TICK`` is more than 23,600. With ``TICK`` at 1,024 cycles or
-more, this holds for every forget time from 1 to 65,512 ticks.
+and B, and the host input at up to one byte per cycle with frames of 24 bytes or more. A node entry therefore never reads as live
+again while (65,536 - ``NODE_FORGET``) times ``TICK`` is more than 24,700, and a proxy entry while
+(65,536 - ``PROXY_FORGET``) times ``TICK`` is more than 48,400. With ``TICK`` at 1,024 cycles or
+more, this holds for every forget time from 1 to 65,488 ticks.
 
 Command registers
 ~~~~~~~~~~~~~~~~~

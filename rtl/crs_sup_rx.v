@@ -181,7 +181,7 @@ module crs_sup_rx #(
 
   // OP QUEUE
   // The queue cannot fill. Supervision frames on one ring input end at least 224 cycles apart
-  // at line rate, and an op leaves the queue within two issue waits of at most 64 cycles.
+  // at line rate, and an op leaves the queue within two issue waits of at most 66 cycles.
   wire queue_ready;
 
   crs_fifo #(

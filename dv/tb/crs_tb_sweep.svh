@@ -12,8 +12,8 @@
 // at other points of the sweep.
 localparam int SWEEP_TICK = 1024;
 localparam int SWEEP_FORGET = 4;  // ticks, for nodes and proxies
-localparam longint SWEEP_NODE_BOUND = 12100;  // removal after the forget time
-localparam longint SWEEP_PROXY_BOUND = 23600;
+localparam longint SWEEP_NODE_BOUND = 24700;  // removal after the forget time
+localparam longint SWEEP_PROXY_BOUND = 48400;
 localparam int SWEEP_ROUNDS = 3;
 localparam int SWEEP_TAIL = 2000;  // reads past the bound
 localparam int SWEEP_ROUND_CYCLES = SWEEP_FORGET * SWEEP_TICK + SWEEP_PROXY_BOUND + SWEEP_TAIL + 3000;
