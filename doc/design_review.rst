@@ -528,3 +528,127 @@ checked the newly specified counter, truncation and stash rules against the RTL.
        rounds and table reads, and report it beside the 8,192-cycle need, or give the condition as
        a limit of the specification.
      - none
+
+Review of the table hash, the sweep precedence and the issue grant
+------------------------------------------------------------------
+
+The S-box mix that replaced the parity rows, the precedence of the node and proxy sweeps over
+relocation and the walk, and the arbiter that grants from the requests of the cycle before were
+reviewed by a designer who had written none of them. We read ``crs_hash_mac.v``, the row hashes of
+``crs_history.v`` and ``crs_hash_table.v``, the read select, sweep and wait counter of
+``crs_hash_table.v``, ``crs_lookup_arb.v``, the request sides of ``crs_ingress.v``,
+``crs_sup_rx.v`` and ``crs_csr.v``, and the new text in "Table hashing", "Registers" and the
+architecture notes. We wrote the mix again in Python from the text of "Table hashing" alone, ran it
+against the RTL in Icarus, placed the populations below with it, and recomputed the sweep and issue
+bounds by hand. We did not read ``crs_history_modify.v``, ``crs_history_ways.v``,
+``crs_lookup_decision.v``, the formal harnesses or the new tests other than ``lookup
+sweep_starve``. We timed the mix alone with Yosys, ABC and OpenSTA, and ran two lookup unit tests
+on the history branch and on main.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 34 20
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - The testbenches and the reference model still compute rows with the parity masks
+       (``crs_table_hash_pkg.sv``, ``row_of`` and ``row_kernel`` in ``crs_lookup_tb.sv``), so
+       with the mix in the RTL they look for entries in the wrong slots and build sets that no
+       longer collide. ``lookup table_read`` expects proxy 02:00:00:10:00:01 in way 0 at row 0xCA,
+       where the mix puts it at row 0xA5, and on the history branch it fails reading slot 202
+       empty. ``lookup stash_full`` fails because its colliding proxies are learned instead of
+       dropped. Both pass on main. ``ring history_crowd`` takes five sources from
+       02:4E:5A:00:00:00 that share rows 0x5D, 0x74, 0xA6 and 0xCB under the masks but share no
+       row under the mix (02:4E:5A:00:00:00 gives 0xA9, 0xB5, 0x9A, 0xCE and 02:4F:00:8E:DD:F4
+       gives 0xAE, 0x87, 0xA2, 0x84), so no entry reaches the stash and the full set that evicts an
+       active source mid-burst is no longer exercised. The model's node and proxy refusals and its
+       exact history placement are predicted for the old sets as well.
+     - high
+     - Open. ``table_row`` and ``row_of`` must be written again from "Table hashing", not by
+       instancing ``crs_hash_mac``, and colliding MACs built by running the mix backwards from a
+       final ``x`` with bits 31 to 0 fixed, keeping the multicast bit clear. The coverage exclusion
+       of ``crs_hash_mac.v`` gives a reason (statements only in a constant function) that no longer
+       holds.
+     - ``lookup table_read``, ``stash_full`` and the walk tests, ``ring history_crowd``, ``top
+       irq_bits``, ``top sup_proxy_relearn``, ``top hist_age_wrap``, ``top counters_load``
+   * - Table hash, no fault found. Both examples of "Table hashing" come out of the Python mix,
+       and the RTL agrees with it on 203 MACs at 8 and 7 row bits. The S-box is a permutation,
+       and the step with rotations 7 and 22 has full rank over GF(2) (13 and 29 give rank 46). We
+       placed ring_768 (64 nodes and 704 proxies 02:60:00:00:NN:II), 768 and 1,024 sequential
+       MACs, strides of 2 to 65,536, and grids of bytes and nibbles below bit 24. Every way
+       reaches 236 to 253 of its 256 rows (random MACs 240 to 247), no two MACs share all four
+       rows, pairs sharing two ways number 19 to 57 against 27 or 48 for random MACs, and every
+       768-source set can be placed in the ways with no stash entry. For every single-bit
+       difference and for additions of 1, 2, 3, 16, 256, 4,096, 65,536 and 2^24, over 2^20
+       random bases, the chance of sharing a row is within 4% of 1/256 in each way and within
+       sampling noise of 1/65,536 in each pair of ways, so taking all four ways from one
+       permutation shows no correlation.
+     - none
+     - None needed. The text is enough to build the mix exactly.
+     - none
+   * - Hash timing, no fault found. Mapped alone onto the ASAP7 RVT cells at the slow corner,
+       with no wires, a flop, the mix of one MAC for all four ways and a flop take 1,233 ps and
+       about 1,500 cells. That agrees with the 1,300 cells and the 644.5 ps of stage 0 slack the
+       notes give for the history. The notes give no figure for the node and proxy tables, where
+       the mix sits between the ``lk_mac`` select and the address of every way RAM. From the
+       unit's 900 ps input delay, through the select, the mix, the read and init selects and the
+       50 ps address setup of the fakeram, that path needs about 2.4 ns of the 2.95 ns.
+     - none
+     - None needed. The notes should give that path's slack from ``make synth
+       TOP=crs_lookup_tables``, which we started but did not finish.
+     - none
+   * - The removal bounds of 12,100 and 23,600 cycles take the host input as two ops per 60
+       cycles. The host can send frames of 24 to 59 bytes back to back at a byte per cycle, and
+       each raises a header op and an end op, because only a frame that ends before byte 24 is
+       dropped without a decision. With two ops per 24 cycles, ``λ`` is 10/84 and ``1 - 6λ`` is
+       2/7, and the notes' own formula gives 24,602 cycles for the node table and 48,346 for the
+       proxy table. With ``TICK`` at 1,024 cycles, a proxy forget time of 65,489 to 65,512 ticks
+       is then not covered.
+     - documentation
+     - Open. Either the condition in "Registers" must also limit the host input to frames of 60
+       bytes or more, or the bounds must be restated from two ops per 24 cycles (about 24,700 and
+       48,400 cycles, with forget times up to 65,488 ticks). ``lookup sweep_starve`` with the host
+       paced at 24 cycles would measure the case.
+     - none
+   * - The notes bound a row visit at four removals, because an entry written or moved during the
+       visit stays fresh. A moved entry keeps its own stamp. A stash entry one tick short of its
+       forget time can be moved by relocation into a slot of the row that the visit has just
+       emptied, in the 16 cycles before the sweep is due, and expire at the next tick, so the next
+       read of the row removes a fifth entry. The pass bound still holds, because a pass removes
+       at most the entries live at its start and those learned during it, far fewer than four per
+       row.
+     - documentation
+     - Open. The notes should count removals over the pass rather than per visit.
+     - none
+   * - Sweep precedence, no fault found. We recomputed 12,001 and 23,584 cycles from
+       (53 n + 6 × 32) / (1 - 6λ) with λ = 8/224 + 2/60. Relocation and the walk are held off only
+       while the sweep is due, and the wait counter restarts at every finished row, so both get the
+       first 16 cycles after each row and neither starves. A walk whose hold buffer is full does
+       not raise ``walk_want``, so it never keeps the sweep from its row. A table read that meets
+       a removal returns the entry before or after it, because the read merges the write buffer
+       and reads the stash flops in its result cycle, and "Table windows" and "Requests that
+       meet" in the specification both say so. A proxy removed during a round is
+       one the round may leave out.
+     - none
+     - None needed.
+     - ``lookup sweep_starve``, ``a_sweep_bound``, ``formal/sweep/crs_sweep.sby``
+   * - Issue grant, no fault found. Every requester keeps its op presented until its grant: the
+       ingress op queue changes its head only on a pop, and an end op's ``eof_ready`` only rises
+       (decided and no output due), the supervision queue is a FIFO, and ``tbl_req_valid`` falls
+       only on its ready while a ``TBL_CMD`` write during busy is refused. Slots are never open in
+       two cycles running, so the sample taken in the cycle of a grant, which still shows the
+       granted op, is never used. ``rst_n`` clears the samples with the requesters, and no input
+       has a reset of its own. An op raised in an open slot waits two cycles more than before and
+       one raised in a closed slot none, so the two cycles added to the issue bounds (40 and 58
+       cycles), to the check and debit times (42 and 66) and to the arbitration budget (8) cover
+       it.
+     - none
+     - None needed.
+     - ``lookup issue_phase``, ``a_header_issue``, ``a_eof_issue``, ``a_issue_wait``
+   * - The comment on the supervision op queue (``crs_sup_rx.v`` 183 and 184) still gives issue
+       waits of at most 64 cycles, where the architecture notes now give 66 and 134 for two.
+     - documentation
+     - Open. The comment should give 66 cycles.
+     - none
