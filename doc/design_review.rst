@@ -540,10 +540,11 @@ reviewed by a designer who had written none of them. We read ``crs_hash_mac.v``,
 ``crs_sup_rx.v`` and ``crs_csr.v``, and the new text in "Table hashing", "Registers" and the
 architecture notes. We wrote the mix again in Python from the text of "Table hashing" alone, ran it
 against the RTL in Icarus, placed the populations below with it, and recomputed the sweep and issue
-bounds by hand. We did not read ``crs_history_modify.v``, ``crs_history_ways.v``,
+bounds by hand. We timed the mix alone with Yosys, ABC and OpenSTA, ran ``make synth
+TOP=crs_hash_table`` on the history branch, and ran two lookup unit tests on the history branch and
+on main. We did not read ``crs_history_modify.v``, ``crs_history_ways.v``,
 ``crs_lookup_decision.v``, the formal harnesses or the new tests other than ``lookup
-sweep_starve``. We timed the mix alone with Yosys, ABC and OpenSTA, and ran two lookup unit tests
-on the history branch and on main.
+sweep_starve``, and we did not synthesize ``crs_lookup_tables`` or ``crs_history``.
 
 .. list-table::
    :header-rows: 1
@@ -592,12 +593,13 @@ on the history branch and on main.
        with no wires, a flop, the mix of one MAC for all four ways and a flop take 1,233 ps and
        about 1,500 cells. That agrees with the 1,300 cells and the 644.5 ps of stage 0 slack the
        notes give for the history. The notes give no figure for the node and proxy tables, where
-       the mix sits between the ``lk_mac`` select and the address of every way RAM. From the
-       unit's 900 ps input delay, through the select, the mix, the read and init selects and the
-       50 ps address setup of the fakeram, that path needs about 2.4 ns of the 2.95 ns.
+       the mix sits between the lookup MAC and the address of every way RAM. On the history
+       branch, ``make synth TOP=crs_hash_table`` (node table sizes) times ``lk_mac`` through the
+       mix and the read and init selects to the fakeram address with 789.3 ps of setup slack from
+       the 900 ps input delay. The unit's worst path, 306.3 ps, runs from ``stash_fresh`` to
+       ``res_data`` and does not pass the mix.
      - none
-     - None needed. The notes should give that path's slack from ``make synth
-       TOP=crs_lookup_tables``, which we started but did not finish.
+     - None needed. The notes could give the node and proxy figure beside the history one.
      - none
    * - The removal bounds of 12,100 and 23,600 cycles take the host input as two ops per 60
        cycles. The host can send frames of 24 to 59 bytes back to back at a byte per cycle, and
