@@ -563,8 +563,8 @@ sweep_starve``, and we did not synthesize ``crs_lookup_tables`` or ``crs_history
        dropped. Both pass on main. ``ring history_crowd`` takes five sources from
        02:4E:5A:00:00:00 that share rows 0x5D, 0x74, 0xA6 and 0xCB under the masks but share no
        row under the mix (02:4E:5A:00:00:00 gives 0xA9, 0xB5, 0x9A, 0xCE and 02:4F:00:8E:DD:F4
-       gives 0xAE, 0x87, 0xA2, 0x84), so no entry reaches the stash and the full set that evicts an
-       active source mid-burst is no longer exercised. The model's node and proxy refusals and its
+       gives 0xAE, 0x87, 0xA2, 0x84). The five no longer fill one set, so the full set that evicts
+       an active source mid-burst is no longer exercised (we did not run this test). The model's node and proxy refusals and its
        exact history placement are predicted for the old sets as well.
      - high
      - Open. ``table_row`` and ``row_of`` must be written again from "Table hashing", not by
