@@ -609,11 +609,11 @@ sweep_starve``, and we did not synthesize ``crs_lookup_tables`` or ``crs_history
        proxy table. With ``TICK`` at 1,024 cycles, a proxy forget time of 65,489 to 65,512 ticks
        is then not covered.
      - documentation
-     - Open. Either the condition in "Registers" must also limit the host input to frames of 60
-       bytes or more, or the bounds must be restated from two ops per 24 cycles (about 24,700 and
-       48,400 cycles, with forget times up to 65,488 ticks). ``lookup sweep_starve`` with the host
-       paced at 24 cycles would measure the case.
-     - none
+     - Fixed. "Registers" states the bounds from two ops per 24 cycles, 24,700 and 48,400
+       cycles, with forget times up to 65,488 ticks at a ``TICK`` of 1,024, and the top test takes
+       them. ``lookup sweep_starve`` still paces the host at 60-byte frames, so the 24-cycle case
+       is not measured.
+     - ``top sweep_stale``
    * - The notes bound a row visit at four removals, because an entry written or moved during the
        visit stays fresh. A moved entry keeps its own stamp. A stash entry one tick short of its
        forget time can be moved by relocation into a slot of the row that the visit has just
@@ -622,7 +622,8 @@ sweep_starve``, and we did not synthesize ``crs_lookup_tables`` or ``crs_history
        at most the entries live at its start and those learned during it, far fewer than four per
        row.
      - documentation
-     - Open. The notes should count removals over the pass rather than per visit.
+     - Open. The architecture notes name the fifth removal, but the count over a pass has not
+       been derived again.
      - none
    * - Sweep precedence, no fault found. We recomputed 12,001 and 23,584 cycles from
        (53 n + 6 × 32) / (1 - 6λ) with λ = 8/224 + 2/60. Relocation and the walk are held off only
@@ -652,5 +653,5 @@ sweep_starve``, and we did not synthesize ``crs_lookup_tables`` or ``crs_history
    * - The comment on the supervision op queue (``crs_sup_rx.v`` 183 and 184) still gives issue
        waits of at most 64 cycles, where the architecture notes now give 66 and 134 for two.
      - documentation
-     - Open. The comment should give 66 cycles.
+     - Fixed. The comment gives 66 cycles.
      - none
