@@ -387,6 +387,31 @@ and the pending records change only at the end of stage 4, and no op is ever in 
 another is in stage 3, so they need no bypass. A write that would meet a later op's read is
 deferred one cycle, and that cycle is always free because ops are at least two cycles apart.
 
+The table is split into four modules. ``crs_history`` keeps the tick count, the init walk, the row
+hashes, the request stages and the slot read, and holds the stash (``crs_history_stash``).
+``crs_history_ways`` holds the way RAMs and their port, the stage 2 compares, the stage 3 bypass and
+slot choice, and the writes in stages 5 to 7. ``crs_history_modify`` makes the stage 4 update, keeps
+the pending records and registers the response and events, and ``crs_history_sweep`` runs the aging
+sweep.
+
+Row hashes
+~~~~~~~~~~
+
+Stage 0 computes the four rows from the request MAC, or from the MAC of the stash entry that a
+relocation moves, and registers them. The node and proxy tables use the same ``crs_hash_mac``
+between their lookup MAC and the RAM address. Each instance computes the whole mix of the
+specification and keeps its own byte of it, and synthesis shares the rounds between the four
+instances that see the same MAC.
+
+We replaced the parity rows because each of them was a linear function of the MAC. Sources that
+differ only in a few bit positions, such as a vendor's block of sequential addresses, then land on
+the image of a small subspace, and a way whose row functions lose rank on it reaches only half of
+its rows or fewer. The ring test's own 768 sources did this to one way. The mix puts four rounds of
+4-bit S-boxes between the MAC and the rows, so the rows of such a population spread like those of
+random sources. We chose one permutation whose bytes give the ways, rather than a separate mix per
+way, for two reasons. It costs one mix instead of four, and a testbench can build any number of MACs
+that share all four rows by running it backwards, as it could with the kernel of the parity masks.
+
 Ages
 ~~~~
 

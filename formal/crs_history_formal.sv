@@ -37,19 +37,21 @@ module crs_history_formal (
 
   // SOURCES
   // Five sources share the rows 1 and 1 of the two ways, and a sixth sits in rows 0 and 0.
+  localparam logic [47:0] LONE_MAC = 48'h0000_0000_0003;
+
   function automatic logic [47:0] source_mac(input logic [2:0] key);
     case (key)
-      3'd0: return 48'h0000_0000_0002;
-      3'd1: return 48'h0000_0000_0003;
-      3'd2: return 48'h0000_0000_0006;
-      3'd3: return 48'h0000_0000_0007;
-      3'd4: return 48'h0000_0000_0010;
-      default: return 48'h0000_0000_0001;
+      3'd0: return 48'h0000_0000_0005;
+      3'd1: return 48'h0000_0000_0008;
+      3'd2: return 48'h0000_0000_0015;
+      3'd3: return 48'h0000_0000_0016;
+      3'd4: return 48'h0000_0000_0018;
+      default: return LONE_MAC;
     endcase
   endfunction
 
   function automatic logic crowded(input logic [47:0] mac);
-    return mac == 48'h2 || mac == 48'h3 || mac == 48'h6 || mac == 48'h7 || mac == 48'h10;
+    return mac == 48'h5 || mac == 48'h8 || mac == 48'h15 || mac == 48'h16 || mac == 48'h18;
   endfunction
 
   wire  [     47:0] req_mac = source_mac(req_key);
@@ -133,10 +135,10 @@ module crs_history_formal (
   logic [ENTRY_W-1:0] stash0;
   logic [ENTRY_W-1:0] stash1;
 
-  assign slot0_row0 = u_history.g_way[0].u_ram.g_flops.mem[0];
-  assign slot0_row1 = u_history.g_way[0].u_ram.g_flops.mem[1];
-  assign slot1_row0 = u_history.g_way[1].u_ram.g_flops.mem[0];
-  assign slot1_row1 = u_history.g_way[1].u_ram.g_flops.mem[1];
+  assign slot0_row0 = u_history.u_ways.g_way[0].u_ram.g_flops.mem[0];
+  assign slot0_row1 = u_history.u_ways.g_way[0].u_ram.g_flops.mem[1];
+  assign slot1_row0 = u_history.u_ways.g_way[1].u_ram.g_flops.mem[0];
+  assign slot1_row1 = u_history.u_ways.g_way[1].u_ram.g_flops.mem[1];
   assign stash0 = u_history.u_stash.entry_reg[0];
   assign stash1 = u_history.u_stash.entry_reg[1];
 
@@ -162,12 +164,12 @@ module crs_history_formal (
 
   always_comb begin
     if (!started) begin
-      assume (!slot0_row0[F_VALID] || mac00 == 48'h1);
-      assume (!slot1_row0[F_VALID] || mac10 == 48'h1);
+      assume (!slot0_row0[F_VALID] || mac00 == LONE_MAC);
+      assume (!slot1_row0[F_VALID] || mac10 == LONE_MAC);
       assume (!slot0_row1[F_VALID] || crowded(mac01));
       assume (!slot1_row1[F_VALID] || crowded(mac11));
-      assume (!stash_valid[0] || crowded(mac_s0) || mac_s0 == 48'h1);
-      assume (!stash_valid[1] || crowded(mac_s1) || mac_s1 == 48'h1);
+      assume (!stash_valid[0] || crowded(mac_s0) || mac_s0 == LONE_MAC);
+      assume (!stash_valid[1] || crowded(mac_s1) || mac_s1 == LONE_MAC);
 
       assume (young(slot0_row0) && young(slot0_row1) && young(slot1_row0) && young(slot1_row1));
       assume (!stash_valid[0] || young(stash0));
@@ -192,13 +194,14 @@ module crs_history_formal (
       assume (!u_history.init_busy_reg);
       assume (!u_history.s1_valid_reg && !u_history.s2_valid_reg);
       assume (!u_history.s3_valid_reg && !u_history.s4_valid_reg);
-      assume (!u_history.s5_write_reg && !u_history.s6_write_reg && !u_history.s7_write_reg);
-      assume (!u_history.s6_defer_reg);
-      assume (u_history.sweep_state_reg == 2'd0);
-      assume (u_history.sweep_wait_reg <= 5'd16);
-      assume (u_history.rec_valid_reg == 2'b00);
-      assume (!u_history.rsp_valid_reg && !u_history.ev_stash_ovf_reg);
-      assume (!u_history.ev_twin_loss_reg && !u_history.ev_behind_reg);
+      assume (!u_history.u_ways.s5_write_reg && !u_history.u_ways.s6_write_reg);
+      assume (!u_history.u_ways.s7_write_reg);
+      assume (!u_history.u_ways.s6_defer_reg);
+      assume (u_history.u_sweep.sweep_state_reg == 2'd0);
+      assume (u_history.u_sweep.sweep_wait_reg <= 5'd16);
+      assume (u_history.u_modify.rec_valid_reg == 2'b00);
+      assume (!u_history.u_modify.rsp_valid_reg && !u_history.u_modify.ev_stash_ovf_reg);
+      assume (!u_history.u_modify.ev_twin_loss_reg && !u_history.u_modify.ev_behind_reg);
     end
   end
 
@@ -358,15 +361,16 @@ module crs_history_formal (
   end
 
   // STASH EVENTS
-  wire  stash_insert = u_history.evict && !u_history.s4_put_live_reg;
-  wire  stash_hit = (u_history.test || u_history.commit) && u_history.s4_in_stash_reg;
-  wire  stash_move = u_history.move;
+  wire stash_insert = u_history.u_modify.evict && !u_history.u_modify.s4_put_live_reg;
+  wire stash_hit = (u_history.u_modify.test || u_history.u_modify.commit) &&
+      u_history.u_modify.s4_in_stash_reg;
+  wire stash_move = u_history.u_modify.move;
 
   logic answer_in_stash;  // the op answered now found its entry in the stash
   logic watch_moved;  // the watched source has left the stash for a way since it was committed
 
   always_ff @(posedge clk) begin
-    answer_in_stash <= u_history.test && u_history.s4_in_stash_reg;
+    answer_in_stash <= u_history.u_modify.test && u_history.u_modify.s4_in_stash_reg;
     if (!rst_n || commit_watch) watch_moved <= 1'b0;
     else if (stash_move && u_history.s4_mac_reg == watch_mac) watch_moved <= 1'b1;
   end

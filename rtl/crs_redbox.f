@@ -6,6 +6,9 @@ rtl/crs_hash_mac.v
 rtl/crs_hash_table.v
 rtl/crs_ingress.v
 rtl/crs_history_stash.v
+rtl/crs_history_ways.v
+rtl/crs_history_sweep.v
+rtl/crs_history_modify.v
 rtl/crs_history.v
 rtl/crs_lookup_arb.v
 rtl/crs_lookup_rules.v

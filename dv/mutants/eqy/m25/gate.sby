@@ -6,7 +6,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I. crs_hash_mac.v crs_ram_sp.v crs_history_stash.v gate.v held.sv --top held_check
+read_slang -D FORMAL -I. crs_hash_mac.v crs_ram_sp.v crs_history_stash.v crs_history_ways.v crs_history_sweep.v crs_history.v gate.v held.sv --top held_check
 prep -top held_check
 memory_map
 opt -fast
@@ -16,5 +16,8 @@ crs_defs.vh
 crs_hash_mac.v
 crs_ram_sp.v
 crs_history_stash.v
+crs_history_ways.v
+crs_history_sweep.v
+crs_history.v
 gate.v
 held.sv

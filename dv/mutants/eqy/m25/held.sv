@@ -57,7 +57,7 @@ module held_check (
   always_ff @(posedge clk) begin
     started <= 1'b1;
     if (!rst_n) written <= 2'b00;
-    else if (u_history.test) written[u_history.port] <= 1'b1;
+    else if (u_history.u_modify.test) written[u_history.u_modify.port] <= 1'b1;
   end
 
   // The flag is read only by a commit or clear that found its port's record, and a record is
@@ -65,11 +65,12 @@ module held_check (
   always_comb begin
     if (!started) assume (!rst_n);
     if (started && rst_n) begin
-      assert (!u_history.rec_valid_reg[0] || written[0]);
-      assert (!u_history.rec_valid_reg[1] || written[1]);
-      assert (!u_history.s4_own_reg || !u_history.s4_valid_reg || written[u_history.port]);
-      assert (!((u_history.commit || u_history.clear) && u_history.s4_own_reg) ||
-              written[u_history.port]);
+      assert (!u_history.u_modify.rec_valid_reg[0] || written[0]);
+      assert (!u_history.u_modify.rec_valid_reg[1] || written[1]);
+      assert (!u_history.u_modify.s4_own_reg || !u_history.s4_valid_reg ||
+              written[u_history.u_modify.port]);
+      assert (!((u_history.u_modify.commit || u_history.u_modify.clear) &&
+                u_history.u_modify.s4_own_reg) || written[u_history.u_modify.port]);
     end
   end
 

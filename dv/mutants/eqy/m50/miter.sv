@@ -139,6 +139,10 @@ module history_miter (
   endfunction
 
   // CONTROL AND TABLES
+  `define CRS_MEM_RELATED(w, r) \
+      related(u_gold.u_ways.g_way[w].u_ram.g_flops.mem[r], \
+              u_gate.u_ways.g_way[w].u_ram.g_flops.mem[r])
+
   logic state_same;
   logic rams_related;
   logic stash_related;
@@ -148,10 +152,10 @@ module history_miter (
     state_same = (u_gate.now_reg == u_gold.now_reg - 1'b1) &&
         (u_gold.init_busy_reg == u_gate.init_busy_reg) &&
         (u_gold.init_row_reg == u_gate.init_row_reg) &&
-        (u_gold.sweep_state_reg == u_gate.sweep_state_reg) &&
-        (u_gold.sweep_row_reg == u_gate.sweep_row_reg) &&
-        (u_gold.sweep_kill_reg == u_gate.sweep_kill_reg) &&
-        (u_gold.sweep_wait_reg == u_gate.sweep_wait_reg) &&
+        (u_gold.u_sweep.sweep_state_reg == u_gate.u_sweep.sweep_state_reg) &&
+        (u_gold.u_sweep.sweep_row_reg == u_gate.u_sweep.sweep_row_reg) &&
+        (u_gold.u_sweep.sweep_kill_reg == u_gate.u_sweep.sweep_kill_reg) &&
+        (u_gold.u_sweep.sweep_wait_reg == u_gate.u_sweep.sweep_wait_reg) &&
         (u_gold.s1_valid_reg == u_gate.s1_valid_reg) &&
         (u_gold.s2_valid_reg == u_gate.s2_valid_reg) &&
         (u_gold.s3_valid_reg == u_gate.s3_valid_reg) &&
@@ -159,31 +163,28 @@ module history_miter (
         (u_gold.s1_read_reg == u_gate.s1_read_reg) &&
         (u_gold.s2_read_reg == u_gate.s2_read_reg) &&
         (u_gold.s3_read_reg == u_gate.s3_read_reg) &&
-        (u_gold.s5_write_reg == u_gate.s5_write_reg) &&
-        (u_gold.s6_write_reg == u_gate.s6_write_reg) &&
-        (u_gold.s7_write_reg == u_gate.s7_write_reg) &&
-        (u_gold.s6_defer_reg == u_gate.s6_defer_reg) &&
-        (u_gold.rec_valid_reg == u_gate.rec_valid_reg) &&
-        (u_gold.rec_held_reg == u_gate.rec_held_reg) &&
-        (u_gold.rec_mac_reg[0] == u_gate.rec_mac_reg[0]) &&
-        (u_gold.rec_mac_reg[1] == u_gate.rec_mac_reg[1]) &&
-        (u_gold.rec_seq_reg[0] == u_gate.rec_seq_reg[0]) &&
-        (u_gold.rec_seq_reg[1] == u_gate.rec_seq_reg[1]) &&
-        (u_gold.rec_dirs_reg[0] == u_gate.rec_dirs_reg[0]) &&
-        (u_gold.rec_dirs_reg[1] == u_gate.rec_dirs_reg[1]) &&
-        (u_gold.rec_twin_reg[0] == u_gate.rec_twin_reg[0]) &&
-        (u_gold.rec_twin_reg[1] == u_gate.rec_twin_reg[1]) &&
+        (u_gold.u_ways.s5_write_reg == u_gate.u_ways.s5_write_reg) &&
+        (u_gold.u_ways.s6_write_reg == u_gate.u_ways.s6_write_reg) &&
+        (u_gold.u_ways.s7_write_reg == u_gate.u_ways.s7_write_reg) &&
+        (u_gold.u_ways.s6_defer_reg == u_gate.u_ways.s6_defer_reg) &&
+        (u_gold.u_modify.rec_valid_reg == u_gate.u_modify.rec_valid_reg) &&
+        (u_gold.u_modify.rec_held_reg == u_gate.u_modify.rec_held_reg) &&
+        (u_gold.u_modify.rec_mac_reg[0] == u_gate.u_modify.rec_mac_reg[0]) &&
+        (u_gold.u_modify.rec_mac_reg[1] == u_gate.u_modify.rec_mac_reg[1]) &&
+        (u_gold.u_modify.rec_seq_reg[0] == u_gate.u_modify.rec_seq_reg[0]) &&
+        (u_gold.u_modify.rec_seq_reg[1] == u_gate.u_modify.rec_seq_reg[1]) &&
+        (u_gold.u_modify.rec_dirs_reg[0] == u_gate.u_modify.rec_dirs_reg[0]) &&
+        (u_gold.u_modify.rec_dirs_reg[1] == u_gate.u_modify.rec_dirs_reg[1]) &&
+        (u_gold.u_modify.rec_twin_reg[0] == u_gate.u_modify.rec_twin_reg[0]) &&
+        (u_gold.u_modify.rec_twin_reg[1] == u_gate.u_modify.rec_twin_reg[1]) &&
         (u_gold.u_stash.valid_reg == u_gate.u_stash.valid_reg) &&
         (u_gold.u_stash.tried_reg == u_gate.u_stash.tried_reg) &&
         (u_gold.u_stash.ranked_reg == u_gate.u_stash.ranked_reg) &&
         (u_gold.u_stash.move_valid == u_gate.u_stash.move_valid) &&
         (u_gold.u_stash.live_count == u_gate.u_stash.live_count);
 
-    rams_related =
-        related(u_gold.g_way[0].u_ram.g_flops.mem[0], u_gate.g_way[0].u_ram.g_flops.mem[0]) &&
-        related(u_gold.g_way[0].u_ram.g_flops.mem[1], u_gate.g_way[0].u_ram.g_flops.mem[1]) &&
-        related(u_gold.g_way[1].u_ram.g_flops.mem[0], u_gate.g_way[1].u_ram.g_flops.mem[0]) &&
-        related(u_gold.g_way[1].u_ram.g_flops.mem[1], u_gate.g_way[1].u_ram.g_flops.mem[1]);
+    rams_related = `CRS_MEM_RELATED(0, 0) && `CRS_MEM_RELATED(0, 1) && `CRS_MEM_RELATED(1, 0) &&
+        `CRS_MEM_RELATED(1, 1);
 
     // A stash entry is valid by the stash's own bit, and then holds a valid way entry.
     stash_related = (!u_gold.u_stash.valid_reg[0] ||
@@ -226,11 +227,11 @@ module history_miter (
 
   // Stages 5 to 7 carry a write
   `define CRS_WRITE_MATCH(n) \
-      (!u_gold.s``n``_write_reg || \
-       ((u_gold.s``n``_way_reg == u_gate.s``n``_way_reg) && \
-        (u_gold.s``n``_row_reg == u_gate.s``n``_row_reg) && \
-        same_entry(u_gold.s``n``_entry_reg, u_gate.s``n``_entry_reg) && \
-        (u_gold.s``n``_elapsed_reg == u_gate.s``n``_elapsed_reg)))
+      (!u_gold.u_ways.s``n``_write_reg || \
+       ((u_gold.u_ways.s``n``_way_reg == u_gate.u_ways.s``n``_way_reg) && \
+        (u_gold.u_ways.s``n``_row_reg == u_gate.u_ways.s``n``_row_reg) && \
+        same_entry(u_gold.u_ways.s``n``_entry_reg, u_gate.u_ways.s``n``_entry_reg) && \
+        (u_gold.u_ways.s``n``_elapsed_reg == u_gate.u_ways.s``n``_elapsed_reg)))
 
   always_comb begin
     pipe_s1 = `CRS_FRONT_MATCH(1);
@@ -239,42 +240,46 @@ module history_miter (
 
     pipe_s3 = `CRS_FRONT_MATCH(3) &&
         (!u_gold.s3_valid_reg || !relocation(u_gold.s3_kind_reg, u_gold.s3_read_reg) ||
-         u_gold.s3_move_elapsed_reg == u_gate.s3_move_elapsed_reg);
+         u_gold.u_modify.s3_move_elapsed_reg == u_gate.u_modify.s3_move_elapsed_reg);
 
     pipe_s3_ways = 1'b1;
     for (int w = 0; w < WAYS; w++) begin
-      if (u_gold.s3_valid_reg && u_gold.ram_rdata[w*ENTRY_W]) begin
-        pipe_s3_ways &= (u_gold.s3_ram_match_reg[w] == u_gate.s3_ram_match_reg[w]) &&
-            (u_gold.s3_ram_stale_reg[w] == u_gate.s3_ram_stale_reg[w]) &&
-            (u_gold.s3_ram_elapsed_reg[w*AGE_W+:AGE_W] == u_gate.s3_ram_elapsed_reg[w*AGE_W+:AGE_W]);
+      if (u_gold.s3_valid_reg && u_gold.u_ways.ram_rdata[w*ENTRY_W]) begin
+        pipe_s3_ways &= (u_gold.u_ways.s3_ram_match_reg[w] == u_gate.u_ways.s3_ram_match_reg[w]) &&
+            (u_gold.u_ways.s3_ram_stale_reg[w] == u_gate.u_ways.s3_ram_stale_reg[w]) &&
+            (u_gold.u_ways.s3_ram_elapsed_reg[w*AGE_W+:AGE_W] ==
+             u_gate.u_ways.s3_ram_elapsed_reg[w*AGE_W+:AGE_W]);
       end
     end
 
     pipe_rdata = !(u_gold.s2_valid_reg || u_gold.s3_valid_reg ||
-                   u_gold.sweep_state_reg == SWEEP_CHECK) ||
-        (related(u_gold.g_way[0].u_ram.g_flops.rdata_reg,
-                 u_gate.g_way[0].u_ram.g_flops.rdata_reg) &&
-        related(u_gold.g_way[1].u_ram.g_flops.rdata_reg, u_gate.g_way[1].u_ram.g_flops.rdata_reg));
+                   u_gold.u_sweep.sweep_state_reg == SWEEP_CHECK) ||
+        (related(u_gold.u_ways.g_way[0].u_ram.g_flops.rdata_reg,
+                 u_gate.u_ways.g_way[0].u_ram.g_flops.rdata_reg) &&
+        related(u_gold.u_ways.g_way[1].u_ram.g_flops.rdata_reg,
+                u_gate.u_ways.g_way[1].u_ram.g_flops.rdata_reg));
 
     // own and other compare sequences, which a relocation does not carry
     pipe_s4 = !u_gold.s4_valid_reg ||
         ((u_gold.s4_kind_reg == u_gate.s4_kind_reg) &&
          (u_gold.s4_port_reg == u_gate.s4_port_reg) &&
          (u_gold.s4_mac_reg == u_gate.s4_mac_reg) &&
-         (u_gold.s4_hit_reg == u_gate.s4_hit_reg) &&
-         (u_gold.s4_move_reg == u_gate.s4_move_reg) &&
-         (u_gold.s4_in_stash_reg == u_gate.s4_in_stash_reg) &&
-         (u_gold.s4_evict_reg == u_gate.s4_evict_reg) &&
-         (u_gold.s4_put_live_reg == u_gate.s4_put_live_reg) &&
-         (u_gold.s4_way_reg == u_gate.s4_way_reg) &&
-         (u_gold.s4_row_reg == u_gate.s4_row_reg) &&
-         (u_gold.s4_stash_index_reg == u_gate.s4_stash_index_reg) &&
-         related(u_gold.s4_entry_reg, u_gate.s4_entry_reg) &&
-        (u_gate.s4_now_reg == u_gold.s4_now_reg - 1'b1) &&
-        (!u_gold.s4_move_reg || u_gold.s4_move_elapsed_reg == u_gate.s4_move_elapsed_reg) &&
+         (u_gold.u_modify.s4_hit_reg == u_gate.u_modify.s4_hit_reg) &&
+         (u_gold.u_modify.s4_move_reg == u_gate.u_modify.s4_move_reg) &&
+         (u_gold.u_modify.s4_in_stash_reg == u_gate.u_modify.s4_in_stash_reg) &&
+         (u_gold.u_modify.s4_evict_reg == u_gate.u_modify.s4_evict_reg) &&
+         (u_gold.u_modify.s4_put_live_reg == u_gate.u_modify.s4_put_live_reg) &&
+         (u_gold.u_modify.s4_way_reg == u_gate.u_modify.s4_way_reg) &&
+         (u_gold.u_modify.s4_row_reg == u_gate.u_modify.s4_row_reg) &&
+         (u_gold.u_modify.s4_stash_index_reg == u_gate.u_modify.s4_stash_index_reg) &&
+         related(u_gold.u_modify.s4_entry_reg, u_gate.u_modify.s4_entry_reg) &&
+        (u_gate.u_modify.s4_now_reg == u_gold.u_modify.s4_now_reg - 1'b1) &&
+        (!u_gold.u_modify.s4_move_reg ||
+         u_gold.u_modify.s4_move_elapsed_reg == u_gate.u_modify.s4_move_elapsed_reg) &&
         (u_gold.s4_kind_reg == `CRS_HOPK_NONE ||
-         (u_gold.s4_seq_reg == u_gate.s4_seq_reg && u_gold.s4_own_reg == u_gate.s4_own_reg &&
-          u_gold.s4_other_reg == u_gate.s4_other_reg)));
+         (u_gold.s4_seq_reg == u_gate.s4_seq_reg &&
+          u_gold.u_modify.s4_own_reg == u_gate.u_modify.s4_own_reg &&
+          u_gold.u_modify.s4_other_reg == u_gate.u_modify.s4_other_reg)));
 
     pipe_s5 = `CRS_WRITE_MATCH(5);
 
@@ -283,6 +288,7 @@ module history_miter (
     pipe_s7 = `CRS_WRITE_MATCH(7);
   end
 
+  `undef CRS_MEM_RELATED
   `undef CRS_FRONT_MATCH
   `undef CRS_WRITE_MATCH
 
