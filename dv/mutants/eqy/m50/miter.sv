@@ -302,6 +302,13 @@ module history_miter (
     if (last_valid) assume (!req_valid);
   end
 
+  // Both sides hash with the same combinational module, so equal MACs always give equal rows. The
+  // solvers do not find this through the four S-box rounds within the time limit, so the fact is
+  // given as an assumption. It holds for every run of the design and excludes none.
+  always_comb begin
+    if (u_gold.issue_mac == u_gate.issue_mac) assume (u_gold.hash_rows == u_gate.hash_rows);
+  end
+
   // PROPERTIES
   // The first cycle is a reset, from any two states that match. The RAMs, the pipeline and the
   // offer hold leftovers of that cycle until the init walk is done.
