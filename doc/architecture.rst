@@ -43,7 +43,8 @@ Units
      - 32 ternary rules in flops, rule actions, committed and peak token buckets per rule, frame
        records and rule events
    * - Sequence history
-     - ``crs_history``
+     - ``crs_history``, ``crs_history_ways``, ``crs_history_modify``, ``crs_history_sweep``,
+       ``crs_history_stash``
      - duplicate discard over three bitmaps, pending records
    * - Node and proxy tables
      - ``crs_lookup_tables``, ``crs_hash_table``, ``crs_hash_mac``
