@@ -404,7 +404,10 @@ between their lookup MAC and the RAM address. Each instance computes the whole m
 specification and keeps its own byte of it, and synthesis shares the rounds between the four
 instances that see the same MAC. In ``make synth TOP=crs_history`` the hash adds about 1,300 cells,
 and the stage 0 path from ``req_kind`` through the relocation select and the mix into the row
-registers is the worst path of the unit, with 644.5 ps of setup slack at the slow corner.
+registers is the worst path of the unit, with 644.5 ps of setup slack at the slow corner. In the
+node and proxy tables the mix sits between the lookup MAC select and the RAM address, and
+``make synth TOP=crs_lookup_tables`` gives that path (``lk1_header`` to a node way's
+``addr_in``) 443.4 ps of setup slack.
 
 We replaced the parity rows because each of them was a linear function of the MAC. Sources that
 differ only in a few bit positions, such as a vendor's block of sequential addresses, then land on
