@@ -151,7 +151,7 @@ after issue. Only one read is in flight, because the register slave holds ``TBL_
 answer.
 
 The node and proxy tables share one core (``crs_hash_table``): four skewed ways, each a
-``crs_ram_sp``, indexed by a per-way parity hash of the MAC (``crs_hash_mac``). Writes go into a
+``crs_ram_sp``, indexed by its own byte of the MAC mix (``crs_hash_mac``). Writes go into a
 four-entry buffer that every lookup searches, and drain into the RAMs in cycles ops leave free, so a
 learning write takes effect three cycles after issue whatever the RAM is doing. Ops that post writes
 are held back while a buffer has fewer than two free entries. A provisional proxy is recorded per

@@ -208,8 +208,8 @@ checked. Table entries are found through the hash functions of Table hashing, by
 candidate slots and the stash of a MAC.
 
 Colliding MACs come from the specification's hash functions, implemented a second time in
-``dv/model/crs_table_hash_pkg.sv``. Every row bit is a parity of the MAC, so the MACs that share
-all four rows of a given MAC are that MAC plus any vector of the null space of those parities. The
+``dv/model/crs_table_hash_pkg.sv``. The mix is a permutation, so the MACs that share all four rows
+of a given MAC are found by running it backwards from final values that differ in bits 47 to 32. The
 reference model places node and proxy entries by the same functions, so it predicts a refusal when
 the four candidates and the stash of a set are full.
 
