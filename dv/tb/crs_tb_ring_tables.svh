@@ -30,6 +30,20 @@ task automatic test_history_crowd();
 
   bring_up(1);
   crs_table_hash_pkg::colliding_macs(CROWD_SOURCE_BASE, `CRS_HIST_ROW_W, CROWD_SOURCES, macs);
+  if (macs.size() != CROWD_SOURCES)
+    fail($sformatf("only %0d sources share the rows of %012x", macs.size(), CROWD_SOURCE_BASE));
+
+  // Shared rows
+  foreach (macs[s]) begin
+    int rows[4];
+    for (int w = 0; w < 4; w++) begin
+      rows[w] = crs_table_hash_pkg::table_row(macs[s], w, `CRS_HIST_ROW_W);
+      if (rows[w] != crs_table_hash_pkg::table_row(macs[0], w, `CRS_HIST_ROW_W))
+        fail($sformatf("crowd source %012x has row %02x in way %0d", macs[s], rows[w], w));
+    end
+    $display("crowd source %0d %012x, history rows %02x %02x %02x %02x", s, macs[s], rows[0],
+             rows[1], rows[2], rows[3]);
+  end
   foreach (crowd_node[s]) u_ring.set_node_mac(crowd_node[s], macs[s]);
   u_ring.set_all_links(20, 0, 0);
   for (int d = 0; d < 2; d++) begin

@@ -2,24 +2,8 @@
   // Removal bound of the specification for a proxy entry past its forget time, in cycles
   localparam longint PROXY_SWEEP_LIMIT = 23600;
 
-  // Candidate rows come from the design's own hash module, so these tests follow its function.
-  logic [47:0] hash_mac;
-  wire [`CRS_PROXY_ROW_W-1:0] hash_row[4];
-
-  for (genvar w = 0; w < 4; w++) begin : g_hash
-    crs_hash_mac #(
-        .ROW_W(`CRS_PROXY_ROW_W),
-        .WAY  (w)
-    ) u_hash (
-        .mac(hash_mac),
-        .row(hash_row[w])
-    );
-  end
-
   task automatic proxy_rows(logic [47:0] mac, output int rows[4]);
-    hash_mac = mac;
-    #1;
-    for (int w = 0; w < 4; w++) rows[w] = int'(hash_row[w]);
+    for (int w = 0; w < 4; w++) rows[w] = table_row(mac, w, `CRS_PROXY_ROW_W);
   endtask
 
   // Way slot of a live proxy among its candidates, or -1

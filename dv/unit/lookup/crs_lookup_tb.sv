@@ -4,6 +4,8 @@
 module crs_lookup_tb;
 
   import crs_rng_pkg::*;
+  import crs_table_hash_pkg::table_row;
+  import crs_table_hash_pkg::colliding_macs;
 
   // The driver updates its own state with blocking assignments on purpose.
   /* verilator lint_off BLKSEQ */
@@ -157,75 +159,20 @@ module crs_lookup_tb;
     end
   end
 
-  // TABLE HASH
-  // Row bit b of way w is the parity of the MAC under a mask drawn by a splitmix64 step.
-  function automatic int row_of(logic [47:0] mac, int way, int row_bits);
-    longint unsigned x;
-    int row;
-    row = 0;
-    for (int b = 0; b < row_bits; b++) begin
-      x = 64'd72 + 64'h9E3779B97F4A7C15 * (longint'(64 * way) + longint'(b) + 64'd1);
-      x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
-      x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
-      x = x ^ (x >> 31);
-      if (^(mac & x[47:0])) row = row | (1 << b);
+  // SHARED SETS
+  task automatic shared_set(logic [47:0] base, int row_bits, int count, output logic [47:0] set[$]);
+    bit [47:0] found[$];
+    colliding_macs(base, row_bits, count, found);
+    if (found.size() != count)
+      fail($sformatf("%0d MACs share the rows of %012x, %0d wanted", found.size(), base, count));
+    set.delete();
+    foreach (found[i]) begin
+      for (int w = 0; w < 4; w++)
+        if (table_row(found[i], w, row_bits) != table_row(base, w, row_bits))
+          fail($sformatf("%012x does not share the rows of %012x", found[i], base));
+      set.push_back(found[i]);
     end
-    return row;
-  endfunction
-
-
-  // Every row bit is linear in the MAC, so MACs that differ from a base by a vector of the kernel
-  // of all four ways' masks share its four candidate rows. Only the low 40 bits are varied, which
-  // keeps the first byte and with it a unicast address.
-  function automatic logic [47:0] row_mask(int way, int b);
-    longint unsigned x;
-    x = 64'd72 + 64'h9E3779B97F4A7C15 * (longint'(64 * way) + longint'(b) + 64'd1);
-    x = (x ^ (x >> 30)) * 64'hBF58476D1CE4E5B9;
-    x = (x ^ (x >> 27)) * 64'h94D049BB133111EB;
-    x = x ^ (x >> 31);
-    return x[47:0];
-  endfunction
-
-  function automatic void row_kernel(int row_bits, ref logic [47:0] basis[$]);
-    logic [39:0] rows[$];
-    int pivot[$];
-    int r;
-    logic [39:0] t;
-    logic [47:0] v;
-    bit is_pivot[40];
-    for (int w = 0; w < 4; w++) begin
-      for (int b = 0; b < row_bits; b++) begin
-        v = row_mask(w, b);
-        rows.push_back(v[39:0]);
-      end
-    end
-    r = 0;
-    for (int col = 0; col < 40; col++) begin
-      int found = -1;
-      for (int i = r; i < rows.size(); i++) if (rows[i][col] && found < 0) found = i;
-      if (found < 0) continue;
-      t = rows[found];
-      rows[found] = rows[r];
-      rows[r] = t;
-      for (int j = 0; j < rows.size(); j++) if (j != r && rows[j][col]) rows[j] ^= rows[r];
-      pivot.push_back(col);
-      is_pivot[col] = 1'b1;
-      r++;
-    end
-    basis.delete();
-    for (int f = 0; f < 40; f++) begin
-      if (is_pivot[f]) continue;
-      v = 48'd1 << f;
-      for (int k = 0; k < pivot.size(); k++) if (rows[k][f]) v[pivot[k]] = 1'b1;
-      basis.push_back(v);
-    end
-  endfunction
-
-  function automatic logic [47:0] kernel_mac(logic [47:0] base, logic [47:0] basis[$], int index);
-    logic [47:0] mac = base;
-    for (int k = 0; k < basis.size(); k++) if (index[k % 32] && k < 32) mac ^= basis[k];
-    return mac;
-  endfunction
+  endtask
 
   // OPS
   function automatic logic [OP_W-1:0] make_op(bit eof, logic [47:0] da, logic [47:0] sa,
@@ -333,7 +280,7 @@ module crs_lookup_tb;
     int slot;
     int refused_before;
 
-    slot = row_of(node, 0, `CRS_NODE_ROW_W);
+    slot = table_row(node, 0, `CRS_NODE_ROW_W);
 
     // learned from supervision on A, with a RedBox MAC
     sup_op(0, node, redbox, 1'b1);
@@ -369,8 +316,8 @@ module crs_lookup_tb;
     expect_slot(`CRS_TBL_NODE, 4 * `CRS_NODE_ROWS + 8, want, "past the node table");
     expect_slot(`CRS_TBL_NODE, slot ^ 1, want, "other row");
 
-    // The last MAC byte reaches every row, so 256 nodes differing in it fit in the ways and the
-    // next new node is refused for the entry count alone.
+    // 256 nodes that differ in the last MAC byte all find room, and the next new node is refused
+    // for the entry count alone.
     for (int n = 1; n < 256; n++) sup_op(n % 2, {node[47:8], n[7:0]}, 48'd0, 1'b0);
     repeat (8) @(negedge clk);
     if (node_refused_count != 0) fail($sformatf("%0d nodes refused below 256", node_refused_count));
@@ -393,9 +340,9 @@ module crs_lookup_tb;
     int second_slot;
     int hist_slot;
 
-    proxy_slot = row_of(proxy, 0, `CRS_PROXY_ROW_W);
-    second_slot = row_of(second, 0, `CRS_PROXY_ROW_W);
-    hist_slot = row_of(source, 0, `CRS_HIST_ROW_W);
+    proxy_slot = table_row(proxy, 0, `CRS_PROXY_ROW_W);
+    second_slot = table_row(second, 0, `CRS_PROXY_ROW_W);
+    hist_slot = table_row(source, 0, `CRS_HIST_ROW_W);
 
     // confirmed proxy, its counter taken once for the ring
     frame(2, FAR_MAC, proxy, 16'd0, 16'h0800, 1'b0);
@@ -530,17 +477,17 @@ module crs_lookup_tb;
     taker = '0;
     while (early == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) < 8 && row_of(mac, 1, ROW_BITS) > 200) early = mac;
+      if (table_row(mac, 0, ROW_BITS) < 8 && table_row(mac, 1, ROW_BITS) > 200) early = mac;
     end
     while (held == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) >= row_of(early, 0, ROW_BITS) + 8 &&
-          row_of(mac, 0, ROW_BITS) < 100)
+      if (table_row(mac, 0, ROW_BITS) >= table_row(early, 0, ROW_BITS) + 8 &&
+          table_row(mac, 0, ROW_BITS) < 100)
         held = mac;
     end
     while (taker == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (mac != early && row_of(mac, 0, ROW_BITS) == row_of(early, 0, ROW_BITS)) taker = mac;
+      if (mac != early && table_row(mac, 0, ROW_BITS) == table_row(early, 0, ROW_BITS)) taker = mac;
     end
 
     frame(2, FAR_MAC, early, 16'd0, 16'h0800, 1'b0);
@@ -639,7 +586,6 @@ module crs_lookup_tb;
   task automatic test_walk_marks();
     localparam int ROW_BITS = `CRS_PROXY_ROW_W;
     localparam int STASH_SLOT = 4 * `CRS_PROXY_ROWS;
-    logic [47:0] basis[$];
     logic [47:0] set[$];
     logic [47:0] stable[$];
     logic [47:0] mac;
@@ -654,35 +600,37 @@ module crs_lookup_tb;
     bit in_stash;
     bit stop;
 
-    row_kernel(ROW_BITS, basis);
-    if (basis.size() < 4) fail("proxy hash kernel too small");
     base = '0;
     while (base == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) < 16) base = mac;
+      if (table_row(mac, 0, ROW_BITS) < 16) base = mac;
     end
-    for (int n = 1; n <= 4; n++) set.push_back(kernel_mac(base, basis, n));
+    shared_set(base, ROW_BITS, 5, set);
+    void'(set.pop_front());
     early = '0;
     while (early == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) < 16 && row_of(mac, 0, ROW_BITS) != row_of(base, 0, ROW_BITS) &&
-          row_of(mac, 1, ROW_BITS) > 200 && row_of(mac, 1, ROW_BITS) != row_of(base, 1, ROW_BITS))
+      if (table_row(mac, 0, ROW_BITS) < 16 &&
+          table_row(mac, 0, ROW_BITS) != table_row(base, 0, ROW_BITS) &&
+          table_row(mac, 1, ROW_BITS) > 200 &&
+          table_row(mac, 1, ROW_BITS) != table_row(base, 1, ROW_BITS))
         early = mac;
     end
     taker = '0;
     while (taker == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (mac != early && row_of(mac, 0, ROW_BITS) == row_of(early, 0, ROW_BITS)) taker = mac;
+      if (mac != early && table_row(mac, 0, ROW_BITS) == table_row(early, 0, ROW_BITS)) taker = mac;
     end
     held = '0;
     while (held == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) >= 24 && row_of(mac, 0, ROW_BITS) < 100) held = mac;
+      if (table_row(mac, 0, ROW_BITS) >= 24 && table_row(mac, 0, ROW_BITS) < 100) held = mac;
     end
     late = '0;
     while (late == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) > 200 && row_of(mac, 0, ROW_BITS) != row_of(base, 0, ROW_BITS))
+      if (table_row(mac, 0, ROW_BITS) > 200 &&
+          table_row(mac, 0, ROW_BITS) != table_row(base, 0, ROW_BITS))
         late = mac;
     end
 
@@ -790,18 +738,18 @@ module crs_lookup_tb;
     anchor = '0;
     while (anchor == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) == 4) anchor = mac;
+      if (table_row(mac, 0, ROW_BITS) == 4) anchor = mac;
     end
     for (int n = 0; n < PAIRS; n++) begin
       holder[n] = '0;
       target[n] = '0;
       while (holder[n] == '0) begin
         mac = {16'h0200, 32'($urandom)};
-        if (row_of(mac, 0, ROW_BITS) == 24 + 16 * n) holder[n] = mac;
+        if (table_row(mac, 0, ROW_BITS) == 24 + 16 * n) holder[n] = mac;
       end
       while (target[n] == '0) begin
         mac = {16'h0200, 32'($urandom)};
-        if (row_of(mac, 0, ROW_BITS) == 25 + 16 * n) target[n] = mac;
+        if (table_row(mac, 0, ROW_BITS) == 25 + 16 * n) target[n] = mac;
       end
     end
 
@@ -897,7 +845,6 @@ module crs_lookup_tb;
   task automatic test_walk_swap();
     localparam int ROW_BITS = `CRS_PROXY_ROW_W;
     localparam int SETTLE = 400;
-    logic [47:0] basis[$];
     logic [47:0] set[$];
     logic [47:0] stable[$];
     logic [47:0] anchor;
@@ -910,28 +857,19 @@ module crs_lookup_tb;
     int slot;
     bit far;
 
-    row_kernel(ROW_BITS, basis);
-    if (basis.size() < 4) fail("proxy hash kernel too small");
     anchor = '0;
     while (anchor == '0) begin
       mac = {16'h0200, 32'($urandom)};
-      if (row_of(mac, 0, ROW_BITS) == 1) anchor = mac;
+      if (table_row(mac, 0, ROW_BITS) == 1) anchor = mac;
     end
     base = '0;
     while (base == '0) begin
       mac = {16'h0200, 32'($urandom)};
       far = 1'b1;
-      for (int w = 0; w < 4; w++) if (row_of(mac, w, ROW_BITS) < 16) far = 1'b0;
+      for (int w = 0; w < 4; w++) if (table_row(mac, w, ROW_BITS) < 16) far = 1'b0;
       if (far) base = mac;
     end
-    set.push_back(base);
-    for (int n = 1; n <= 4; n++) begin
-      mac = kernel_mac(base, basis, n);
-      for (int w = 0; w < 4; w++)
-      if (row_of(mac, w, ROW_BITS) != row_of(base, w, ROW_BITS))
-        fail("kernel MAC does not share its rows");
-      set.push_back(mac);
-    end
+    shared_set(base, ROW_BITS, 5, set);
     marked  = set[3];
     waiting = set[4];
 
@@ -1096,7 +1034,6 @@ module crs_lookup_tb;
   // each other's writes through the write buffer.
   task automatic test_stash_full();
     localparam int FITS = 4 + 8;
-    logic [47:0] basis[$];
     logic [47:0] macs[$];
     logic [47:0] mac;
     logic [31:0] words[WORDS];
@@ -1108,15 +1045,7 @@ module crs_lookup_tb;
     int handed;
 
     // proxy table
-    row_kernel(`CRS_PROXY_ROW_W, basis);
-    if (basis.size() < 4) fail("proxy hash kernel too small");
-    for (int n = 1; n <= FITS + 1; n++) begin
-      mac = kernel_mac(48'h02_00_00_60_00_00, basis, n);
-      for (int w = 0; w < 4; w++)
-        if (row_of(mac, w, `CRS_PROXY_ROW_W) != row_of(48'h02_00_00_60_00_00, w, `CRS_PROXY_ROW_W))
-          fail("kernel MAC does not share its rows");
-      macs.push_back(mac);
-    end
+    shared_set(48'h02_00_00_60_00_00, `CRS_PROXY_ROW_W, FITS + 1, macs);
     proxy_refused = 0;
     for (int n = 0; n < FITS + 1; n++) begin
       frame(2, FAR_MAC, macs[n], 16'd0, 16'h0800, 1'b0);
@@ -1197,9 +1126,7 @@ module crs_lookup_tb;
     proxy_forget = 16'd30000;
 
     // node table, ops on one node two cycles apart
-    row_kernel(`CRS_NODE_ROW_W, basis);
-    macs.delete();
-    for (int n = 1; n <= FITS + 1; n++) macs.push_back(kernel_mac(48'h02_00_00_70_00_00, basis, n));
+    shared_set(48'h02_00_00_70_00_00, `CRS_NODE_ROW_W, FITS + 1, macs);
     @(negedge clk);
     sup_op_valid = 1'b1;
     for (int n = 0; n < 2 * FITS + 2; n++) begin
