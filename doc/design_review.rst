@@ -567,11 +567,11 @@ sweep_starve``, and we did not synthesize ``crs_lookup_tables`` or ``crs_history
        an active source mid-burst is no longer exercised (we did not run this test). The model's node and proxy refusals and its
        exact history placement are predicted for the old sets as well.
      - high
-     - Open. ``table_row`` and ``row_of`` must be written again from "Table hashing", not by
-       instancing ``crs_hash_mac``, and colliding MACs built by running the mix backwards from a
-       final ``x`` with bits 31 to 0 fixed, keeping the multicast bit clear. The coverage exclusion
-       of ``crs_hash_mac.v`` gives a reason (statements only in a constant function) that no longer
-       holds.
+     - Fixed. ``crs_table_hash_pkg.sv`` computes the mix from "Table hashing" and builds
+       colliding MACs by running it backwards. The lookup bench and ``lookup sweep_starve`` take
+       their rows from it instead of their own parity copy or an instance of ``crs_hash_mac``, and
+       ``ring history_crowd`` now checks that its five sources share all four rows. The coverage
+       exclusion of ``crs_hash_mac.v`` is gone, because the mix now runs in simulation.
      - ``lookup table_read``, ``stash_full`` and the walk tests, ``ring history_crowd``, ``top
        irq_bits``, ``top sup_proxy_relearn``, ``top hist_age_wrap``, ``top counters_load``
    * - Table hash, no fault found. Both examples of "Table hashing" come out of the Python mix,
