@@ -106,28 +106,37 @@ syn-copy:
 	@mkdir -p $(SYN_DIR)/src/macros
 	cp $$(grep -v '^[-+]' $(RTL_LIST)) rtl/*.vh $(SYN_DIR)/src/
 	cp rtl/macros/*.v $(SYN_DIR)/src/macros/
-	cp syn/config.mk syn/constraints.sdc syn/synth_timing.tcl $(SYN_DIR)/
+	cp syn/config.mk syn/constraints.sdc syn/*.tcl $(SYN_DIR)/
 
 synth: syn-copy
 	$(ORFS) synth
 	LIB_FILES="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  NETLIST=$(SYN_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v SDC=$(SYN_DIR)/constraints.sdc TOP=$(TOP) \
 	  sta -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl >$(SYN_DIR)/synth_timing.rpt 2>&1; \
-	  status=$$?; tail -n 4 $(SYN_DIR)/synth_timing.rpt; exit $$status
+	  status=$$?; \
+	  grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ +cells$$' $(SYN_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt || status=1; \
+	  sed -n '/^input-to-output paths/,/^Startpoint/p' $(SYN_DIR)/synth_timing.rpt | grep -v '^Startpoint' | head -n 12; \
+	  grep -E '^(worst (hold|setup) slack|FAIL|setup met)' $(SYN_DIR)/synth_timing.rpt || status=1; \
+	  exit $$status
 
-# Slack figures are the worst over the WC and BC corners.
+# The router's DRC count comes from the detailed route, and the slack, cell and net figures from
+# syn/final_checks.tcl, which runs at the end of the flow. A missing figure fails the check.
 PNR_CHECK := import json, sys; \
-  route = json.load(open(sys.argv[1] + "/5_2_route.json")); \
-  final = json.load(open(sys.argv[1] + "/6_report.json")); \
+  logs, reports = sys.argv[1:3]; \
+  route = json.load(open(logs + "/5_2_route.json")); \
+  final = json.load(open(reports + "/final_checks.json")); \
   drc = route["detailedroute__route__drc_errors"]; \
-  setup = final["finish__timing__setup__ws"]; \
-  hold = final["finish__timing__hold__ws"]; \
-  print("router DRC violations %d, setup slack %.1f ps, hold slack %.1f ps" % (drc, setup, hold)); \
-  sys.exit(drc != 0 or setup < 0 or hold < 0)
+  corners = [(corner, final["setup_" + corner], final["hold_" + corner]) for corner in ("WC", "BC")]; \
+  print("cells %d, utilization %.1f%%, hold buffers %d, unrouted nets %d, router DRC violations %d" % \
+    (final["cells"], final["utilization"], final["hold_buffers"], final["unrouted_nets"], drc)); \
+  [print("%s setup slack %.1f ps, hold slack %.1f ps" % corner) for corner in corners]; \
+  failed = drc != 0 or final["unrouted_nets"] != 0 or min(min(c[1], c[2]) for c in corners) < 0; \
+  print("FAIL" if failed else "PASS"); \
+  sys.exit(failed)
 
 pnr: syn-copy
 	$(ORFS) NUM_CORES=$(BUILD_JOBS) finish
-	$(PYTHON) -c '$(PNR_CHECK)' $(SYN_DIR)/logs/asap7/$(TOP)/base
+	$(PYTHON) -c '$(PNR_CHECK)' $(SYN_DIR)/logs/asap7/$(TOP)/base $(SYN_DIR)/reports/asap7/$(TOP)/base
 
 # GATE-LEVEL CHECK
 # The routed netlist of a unit from `make pnr` runs in Icarus from X against its RTL. Every unit

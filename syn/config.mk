@@ -32,3 +32,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# The macro placer put the queue's four macros side by side with the pins of three of them in 4 um
+# channels against the next macro, and routing did not finish. They are placed by hand instead.
+ifeq ($(DESIGN_NAME),crs_egress_queue)
+export MACRO_PLACEMENT_TCL = $(CRS_SYN_DIR)queue_macros.tcl
+endif
+
+# FINAL CHECKS
+# Slack at each corner, cells, hold buffers and unrouted nets for make pnr.
+export POST_FINAL_REPORT_TCL = $(CRS_SYN_DIR)final_checks.tcl

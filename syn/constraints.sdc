@@ -2,24 +2,35 @@
 # ASAP7 libraries are in picoseconds.
 set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
 
-# The flops of the neighbouring blocks hang on the same clock tree, so they launch and capture late
-# by their own insertion delay. The ports are timed against a virtual clock that carries this delay
-# as source latency. 50 ps lies below the fast-corner insertion of our smallest routed tree (57 ps
-# in the editor), which keeps input hold pessimistic at both corners.
+# PORT CONTRACT
+# Every port is timed from the ideal edge at the clk port, where the clock trees of both neighbours
+# start. A sending unit settles its outputs by 1,500 ps and holds them to 200 ps, its own clock
+# insertion of 50 to 500 ps included, and the receiving unit sees its inputs change exactly in that
+# window. The two halves of a path between units then add up to the cycle. io_clk carries no
+# uncertainty, because the capturing flop already charges it once.
 create_clock -name io_clk -period $clock_period
-set_clock_latency -source 50 [get_clocks io_clk]
-set_clock_uncertainty 50 [all_clocks]
 
-# PORTS
-# The MACs and the AXI4-Lite master sit in the same clock domain next to the block.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set outputs [all_outputs]
 
-set_input_delay -clock io_clk -max 900 $inputs
-set_input_delay -clock io_clk -min 100 $inputs
-set_output_delay -clock io_clk -max 900 $outputs
-set_output_delay -clock io_clk -min 0 $outputs
+set_input_delay -clock io_clk -max 1500 $inputs
+set_input_delay -clock io_clk -min 200 $inputs
+set_output_delay -clock io_clk -max 1500 $outputs
+set_output_delay -clock io_clk -min -200 $outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 $outputs
+
+# RESET
+# rst_n comes from the reset register at the top level through buffers only, so it arrives by
+# 1,000 ps. That leaves 500 ps to the stream and AXI4-Lite ready and valid outputs, which are gated
+# by rst_n itself because no transfer may pass in the first cycle of a reset.
+set_input_delay -clock io_clk -max 1000 [get_ports rst_n]
+
+# rst_n is not timed into flop data pins. It reaches every flop of the block through the reset tree
+# of the top level, which is built and balanced against the clock tree there, and a unit laid out
+# alone has no such tree. The clock gate enables take !rst_n so that the gated banks clear on the
+# reset edges, and they stay timed.
+set_false_path -from [get_ports rst_n] -to [all_registers -edge_triggered -data_pins]
