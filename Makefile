@@ -115,7 +115,7 @@ synth: syn-copy
 	  sta -no_init -no_splash -exit $(SYN_DIR)/synth_timing.tcl >$(SYN_DIR)/synth_timing.rpt 2>&1; \
 	  status=$$?; \
 	  grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ +cells$$' $(SYN_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt || status=1; \
-	  sed -n '/^input-to-output paths/,/^Startpoint/p' $(SYN_DIR)/synth_timing.rpt | grep -v '^Startpoint' | head -n 12; \
+	  grep '^input-to-output' $(SYN_DIR)/synth_timing.rpt || status=1; \
 	  grep -E '^(worst (hold|setup) slack|FAIL|setup met)' $(SYN_DIR)/synth_timing.rpt || status=1; \
 	  exit $$status
 

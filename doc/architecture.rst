@@ -816,21 +816,59 @@ The whole block is too large for a layout on our machines, so ``make pnr`` route
 time (``TOP=crs_xbar RTL_LIST=rtl/crs_redbox.f`` and so on). Every unit runs from the same
 ``syn/config.mk`` and ``syn/constraints.sdc``, and each is timed as it would sit in the block.
 
-* The ports are timed against a virtual clock ``io_clk`` of the same 3.0 ns period. Inputs have a
-  maximum delay of 900 ps and a minimum of 100 ps, and outputs 900 ps and 0 ps.
-* The flops of the neighbouring units hang on the same clock tree as the unit under layout, so they
-  launch and capture late by their own insertion delay. ``io_clk`` carries this as 50 ps of source
-  latency, which is below the fast-corner insertion of the smallest routed tree (57 ps in the
-  editor). Input hold is then pessimistic at both corners. Timed from the ideal clock edge
-  instead, 291 input-to-flop endpoints of the crossbar needed hold buffers, and clock tree
-  synthesis stopped at the resizer's buffer limit.
-* Both clocks carry 50 ps of uncertainty for setup and hold.
+Port budgets
+~~~~~~~~~~~~
+
+Every port is timed against a virtual clock ``io_clk`` of the same 3.0 ns period, whose edge is the
+ideal edge at the ``clk`` port. The clock trees of a unit and of its neighbours start there, so a
+path between two units splits at the boundary into two halves that add up to the cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay
+     - Minimum delay
+   * - inputs
+     - 1,500 ps
+     - 200 ps
+   * - ``rst_n``
+     - 1,000 ps
+     - 200 ps
+   * - outputs
+     - settled by 1,500 ps
+     - held to 200 ps
+
+* A sending unit's own clock insertion (50 to 500 ps) lies inside its 1,500 ps and its 200 ps,
+  because its output checks run on its propagated clock. The receiving unit captures on its own
+  propagated clock, so each side is timed with the tree it really has.
+* ``clk`` carries 50 ps of uncertainty for setup and hold. ``io_clk`` carries none, so a path
+  between units is charged the uncertainty once, at the capturing flop.
+* A path from an input through logic alone to an output has no budget and must be registered on
+  one side. ``make synth`` lists every such path.
+* ``rst_n`` comes from the reset register of the top level through buffers only, so it arrives by
+  1,000 ps. This leaves 500 ps for the outputs that ``rst_n`` gates without a flop, because no
+  transfer may pass in the first cycle of a reset: the ingress ``s_tready``, the editor's
+  ``s_ready`` and ``m_tvalid``, the AXI4-Lite ready signals and the host input's ready.
+* ``rst_n`` is not timed into flop data pins. It reaches every flop through the reset tree of the
+  top level, which is built and balanced against the clock tree there, and a unit laid out alone has
+  no such tree. The clock gate enables take ``!rst_n`` and stay timed from it.
+
+Floorplan
+~~~~~~~~~
+
 * The core is square at 25% utilization, because the egress queue's fakeram7_2048x39 macros are
   166.6 um tall and do not fit the core that 40% gives.
+* A fakeram7 macro has all its pins on one long edge. The macro placer stood the queue's four
+  macros side by side, with the pins of three of them in 4 um channels against the next macro.
+  ``syn/queue_macros.tcl`` places them by hand instead: the buffer macros at the left and right
+  edges of the core with their pins facing inward, and the link macros back to back in the middle.
 
 Hold is repaired after clock tree synthesis and after global routing. ``make synth`` times the
-netlist with ideal clocks and data pins only, so its hold figure is a guide and the routed figure
-decides.
+netlist with ideal clocks, so its hold figure is a guide and the routed figure decides. ``make pnr``
+reports setup and hold slack at each corner (WC and BC), the cells and hold buffers of the routed
+unit, its utilization, its unrouted nets and the router's DRC count, and it fails on any
+violation, unrouted net or negative slack.
 
 ``make gates`` runs each unit that has a bench in ``dv/gates`` on its routed netlist in Icarus,
 side by side with the RTL and from X. Control outputs must be known from the first cycle after

@@ -17,9 +17,10 @@ set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set through_paths [find_timing_paths -from $inputs -to [all_outputs] -path_delay max \
   -group_path_count 1000 -endpoint_path_count 1]
 puts "input-to-output paths: [llength $through_paths] endpoints"
-foreach path $through_paths {
-  puts [format "  %s to %s slack %.1f ps" [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]] [get_property $path slack]]
+foreach path [lrange $through_paths 0 9] {
+  puts [format "input-to-output path %s to %s slack %.1f ps" \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]] \
+    [get_property $path slack]]
 }
 if { [llength $through_paths] > 0 } {
   report_checks -from $inputs -to [all_outputs] -path_delay max -format full_clock_expanded
