@@ -33,10 +33,13 @@ export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 
-# The macro placer put the queue's four macros side by side with the pins of three of them in 4 um
-# channels against the next macro, and routing did not finish. They are placed by hand instead.
+# The macro placer stood the queue's four macros side by side along the left edge, with the pins of
+# three of them in 4 um channels against the next macro, and the pin placer put 93 ports on the left
+# edge behind them. The macros are placed by hand at the left and right edges and in the middle, and
+# the ports go to the top and bottom edges, clear of the macros.
 ifeq ($(DESIGN_NAME),crs_egress_queue)
 export MACRO_PLACEMENT_TCL = $(CRS_SYN_DIR)queue_macros.tcl
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
 # FINAL CHECKS
