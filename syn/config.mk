@@ -42,6 +42,11 @@ export MACRO_PLACEMENT_TCL = $(CRS_SYN_DIR)queue_macros.tcl
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 endif
 
+# TIMING REPAIR
+# Hold is repaired on estimated parasitics and nothing repairs it after detailed routing. The queue
+# came out of the repair after global routing 0.6 ps short, so the repair aims 20 ps past zero.
+export HOLD_SLACK_MARGIN = 20
+
 # FINAL CHECKS
 # Slack at each corner, cells, hold buffers and unrouted nets for make pnr.
 export POST_FINAL_REPORT_TCL = $(CRS_SYN_DIR)final_checks.tcl
