@@ -864,7 +864,8 @@ Floorplan
   ``syn/queue_macros.tcl`` places them by hand instead: the buffer macros at the left and right
   edges of the core with their pins facing inward, and the link macros back to back in the middle.
 
-Hold is repaired after clock tree synthesis and after global routing. ``make synth`` times the
+Hold is repaired after clock tree synthesis and after global routing, to 20 ps past zero, because
+nothing repairs it after detailed routing. ``make synth`` times the
 netlist with ideal clocks, so its hold figure is a guide and the routed figure decides. ``make pnr``
 reports setup and hold slack at each corner (WC and BC), the cells and hold buffers of the routed
 unit, its utilization, its unrouted nets and the router's DRC count, and it fails on any
