@@ -7,7 +7,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # PORT CONTRACT
 # Every port is timed from the ideal edge at the clk port, where the clock trees of both neighbours
 # start. A sending unit settles its outputs by 1,500 ps and holds them to 200 ps, its own clock
-# insertion of 50 to 500 ps included, and the receiving unit sees its inputs change exactly in that
+# insertion of 50 to 500 ps included, and the receiving unit sees its inputs change only in that
 # window. The two halves of a path between units then add up to the cycle. io_clk carries no
 # uncertainty, because the capturing flop already charges it once.
 create_clock -name io_clk -period $clock_period

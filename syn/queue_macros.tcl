@@ -1,6 +1,3 @@
-# Every fakeram7 macro has its pins on one long edge. The buffer macros stand at the left and right
-# edges of the core with their pins facing inward, and the two link macros stand back to back in the
-# middle with their pins facing the buffer macros, so every pin faces open rows.
 set block [ord::get_db_block]
 set micron [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -39,6 +36,8 @@ set link_macros [lsort -command { apply {{a b} { string compare [$a getName] [$b
   $link_macros]
 
 # BUFFER MACROS
+# A fakeram7 macro has all its pins on one long edge, so each buffer macro stands at a side of the
+# core with that edge facing inward.
 lassign [macro_size [lindex $buffer_macros 0] $micron] width height
 set y [snap [expr { ($core_ly + $core_uy - $height) / 2 }] $core_ly 0.27]
 set x_left [snap [expr { $core_lx + $halo_x }] $core_lx 0.054]
@@ -47,6 +46,7 @@ place_macro -macro_name [[lindex $buffer_macros 0] getName] -location [list $x_l
 place_macro -macro_name [[lindex $buffer_macros 1] getName] -location [list $x_right $y] -orientation R0
 
 # LINK MACROS
+# Back to back in the middle, pins facing the buffer macros.
 lassign [macro_size [lindex $link_macros 0] $micron] width height
 set center [expr { ($core_lx + $core_ux) / 2 }]
 set y [snap [expr { ($core_ly + $core_uy - $height) / 2 }] $core_ly 0.27]
