@@ -44,7 +44,7 @@ endif
 
 # In the square core at 25% the queue's cells filled 5% of the rows, and its first detailed routing
 # pass had reached 12.6 GB at 80% when it was killed for memory. A core of about 112 x 176 um still
-# takes the 166.6 um macros with their halo and leaves the router less than half the area.
+# takes the 166.6 um macros with their halo and leaves the router 56% of the area.
 ifeq ($(DESIGN_NAME),crs_egress_queue)
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1.58
