@@ -32,3 +32,29 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 25
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
+
+# The macro placer stood the queue's four macros side by side along the left edge, with the pins of
+# three of them in 4 um channels against the next macro, and the pin placer put 93 ports on the left
+# edge behind them. The macros are placed by hand at the left and right edges and in the middle, and
+# the ports go to the top and bottom edges, clear of the macros.
+ifeq ($(DESIGN_NAME),crs_egress_queue)
+export MACRO_PLACEMENT_TCL = $(CRS_SYN_DIR)queue_macros.tcl
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+endif
+
+# In the square core at 25% the queue's cells filled 5% of the rows, and its first detailed routing
+# pass had reached 12.6 GB at 80% when it was killed for memory. A core of about 112 x 176 um still
+# takes the 166.6 um macros with their halo and leaves the router 56% of the area.
+ifeq ($(DESIGN_NAME),crs_egress_queue)
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1.58
+endif
+
+# TIMING REPAIR
+# Hold is repaired on estimated parasitics and nothing repairs it after detailed routing. The queue
+# came out of the repair after global routing 0.6 ps short, so the repair aims 20 ps past zero.
+export HOLD_SLACK_MARGIN = 20
+
+# FINAL CHECKS
+# Slack at each corner, cells, hold buffers and unrouted nets for make pnr.
+export POST_FINAL_REPORT_TCL = $(CRS_SYN_DIR)final_checks.tcl
