@@ -130,31 +130,41 @@ pnr: syn-copy
 	$(PYTHON) -c '$(PNR_CHECK)' $(SYN_DIR)/logs/asap7/$(TOP)/base
 
 # GATE-LEVEL CHECK
-# The routed netlist of a unit from `make pnr` runs in Icarus from X against its RTL. Every unit
-# with a bench in dv/gates runs, or only TOP when it is given on the command line. A unit whose
-# netlist is missing fails.
+# The netlist of a unit runs in Icarus from X against its RTL. Every unit with a bench in dv/gates
+# runs, or only TOP when it is given on the command line. The netlist is the unit's routed
+# 6_final.v from `make pnr`, or GATE_NETLIST for a single TOP, for example a layout run elsewhere
+# or the 1_2_yosys.v of `make synth TOP=<unit>`. A unit whose netlist is missing fails.
+# The RTL is given file by file, because Icarus loses the macros with arguments of crs_defs.vh
+# in modules it takes from a -y library.
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GATE_FILLERS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RTL := $(shell grep -v '^[-+]' rtl/crs_redbox.f)
 GATE_UNITS := $(patsubst dv/gates/%_gates_tb.sv,%,$(wildcard dv/gates/*_gates_tb.sv))
 ifeq ($(origin TOP),command line)
 GATE_UNITS := $(TOP)
 endif
+GATE_NETLIST ?=
 
 gates:
 	@mkdir -p build/gates
+	@if [ -n "$(GATE_NETLIST)" ] && [ "$(words $(GATE_UNITS))" != 1 ]; then \
+	  echo "FAIL GATE_NETLIST needs a single unit in TOP"; exit 1; fi
 	@failed=0; \
 	for unit in $(GATE_UNITS); do \
 	  bench=dv/gates/$${unit}_gates_tb.sv; \
-	  netlist=$(SYN_DIR)/results/asap7/$$unit/base/6_final.v; \
+	  netlist=$(or $(GATE_NETLIST),$(SYN_DIR)/results/asap7/$$unit/base/6_final.v); \
 	  log=build/gates/$$unit.log; \
+	  start=$$SECONDS; \
 	  if [ ! -f $$bench ]; then echo "FAIL $$unit has no gate-level bench"; failed=1; continue; fi; \
-	  if [ ! -f $$netlist ]; then echo "FAIL $$unit: $$netlist is missing, run make pnr TOP=$$unit"; failed=1; continue; fi; \
+	  if [ ! -f $$netlist ]; then echo "FAIL $$unit: $$netlist is missing, run make pnr TOP=$$unit or give GATE_NETLIST"; failed=1; continue; fi; \
+	  if ! grep -q "^module $$unit\b" $$netlist; then echo "FAIL $$unit: $$netlist has no module $$unit"; failed=1; continue; fi; \
 	  sed "s/^module $$unit\b/module $${unit}_gates/" $$netlist >build/gates/$${unit}_gates.v; \
-	  if iverilog -g2012 -Irtl -Idv/gates -y rtl -y rtl/macros -Y .v -o build/gates/$$unit -s $${unit}_gates_tb \
-	       $$bench build/gates/$${unit}_gates.v $(GATE_CELLS) >$$log 2>&1 && \
+	  if iverilog -g2012 -Irtl -Idv/gates -y rtl/macros -Y .v -o build/gates/$$unit -s $${unit}_gates_tb \
+	       $$bench build/gates/$${unit}_gates.v $(GATE_RTL) $(GATE_CELLS) -l $(GATE_FILLERS) >$$log 2>&1 && \
 	     vvp -n build/gates/$$unit >>$$log 2>&1 && tail -n 2 $$log | grep -q '^TEST PASSED'; then \
-	    echo "PASS $$unit: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
+	    echo "PASS $$unit on $$netlist in $$((SECONDS - start)) s: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
 	  else \
-	    echo "FAIL $$unit, see $$log"; failed=1; \
+	    echo "FAIL $$unit on $$netlist, see $$log"; failed=1; \
 	  fi; \
 	done; \
 	exit $$failed
@@ -169,12 +179,29 @@ GATE_TOP_SEED ?= 1
 GATE_TOP_TIMEOUT ?= 14400
 GATE_TOP_DIR ?= build/gates_top
 GATE_TOP_VERILATOR ?= verilator --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
-	--timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN
+	--timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style
+
+# Verilator reads cell instances of the ASAP7 models too slowly for the whole design, so Yosys first
+# replaces every standard cell by its Liberty function and flattens the netlist into assignments
+# and flops. The clock gate cell has no Liberty function and the fakeram macros have no Liberty
+# model, so they stay instances of our own models in rtl/macros.
+GATE_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+	AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
+	SIMPLE_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib)
+GATE_FLAT := read_verilog -lib rtl/macros/*.v;
+GATE_FLAT += $(foreach lib,$(GATE_LIBS),read_liberty -nooverwrite -ignore_miss_func $(lib);)
+GATE_FLAT += read_verilog $(TOP_NETLIST);
+GATE_FLAT += hierarchy -check -top crs_redbox;
+GATE_FLAT += flatten;
+GATE_FLAT += opt_clean;
+GATE_FLAT += tee -o $(GATE_TOP_DIR)/flat/stat.txt stat;
+GATE_FLAT += write_verilog -noattr $(GATE_TOP_DIR)/flat/crs_redbox.v
+MEASURE := /usr/bin/time -f "%e s, %M KB"
 
 gates-top:
 	@if [ ! -f $(TOP_NETLIST) ]; then echo "FAIL $(TOP_NETLIST) is missing, run make synth"; exit 1; fi
 	@rm -rf $(GATE_TOP_DIR)
-	@mkdir -p $(GATE_TOP_DIR)/reset $(GATE_TOP_DIR)/sim/top
+	@mkdir -p $(GATE_TOP_DIR)/reset $(GATE_TOP_DIR)/flat $(GATE_TOP_DIR)/sim/top
 	@failed=0; \
 	log=$(GATE_TOP_DIR)/reset/sim.log; \
 	start=$$SECONDS; \
@@ -187,21 +214,26 @@ gates-top:
 	else \
 	  echo "FAIL netlist from X, see the logs in $(GATE_TOP_DIR)/reset"; failed=1; \
 	fi; \
-	start=$$SECONDS; \
-	if $(GATE_TOP_VERILATOR) -Irtl -f dv/tb.f $(TOP_NETLIST) rtl/macros/fakeram7_*.v $(GATE_CELLS) \
-	     --top-module crs_tb --Mdir $(GATE_TOP_DIR)/sim/top/obj -o ../crs_sim \
-	     >$(GATE_TOP_DIR)/sim/top/build.log 2>&1 </dev/null; then \
-	  echo "built the top bench on the netlist in $$((SECONDS - start)) s"; \
-	  for test in $(GATE_TOP_TESTS); do \
-	    TEST_OUT=$(GATE_TOP_DIR) TEST_TIMEOUT=$(GATE_TOP_TIMEOUT) dv/scripts/run_tests.sh --one top $$test $(GATE_TOP_SEED); \
-	    result=$$(cat $(GATE_TOP_DIR)/top_$${test}_$(GATE_TOP_SEED)/result 2>/dev/null || echo "FAIL no result"); \
-	    case "$$result" in \
-	      PASS*) echo "PASS top $$test $(GATE_TOP_SEED) on the netlist: $${result#PASS }";; \
-	      *) echo "FAIL top $$test $(GATE_TOP_SEED) on the netlist: $$result"; failed=1;; \
-	    esac; \
-	  done; \
+	if $(MEASURE) -o $(GATE_TOP_DIR)/flat/time.txt yosys -q -l $(GATE_TOP_DIR)/flat/yosys.log -p '$(GATE_FLAT)' \
+	     >/dev/null 2>&1; then \
+	  echo "flattened the netlist to assignments in $$(tail -n 1 $(GATE_TOP_DIR)/flat/time.txt)"; \
+	  if $(MEASURE) -o $(GATE_TOP_DIR)/sim/top/time.txt $(GATE_TOP_VERILATOR) -Irtl -f dv/tb.f \
+	       $(GATE_TOP_DIR)/flat/crs_redbox.v rtl/macros/*.v --top-module crs_tb --Mdir $(GATE_TOP_DIR)/sim/top/obj \
+	       -o ../crs_sim >$(GATE_TOP_DIR)/sim/top/build.log 2>&1 </dev/null; then \
+	    echo "built the top bench on the netlist in $$(tail -n 1 $(GATE_TOP_DIR)/sim/top/time.txt)"; \
+	    for test in $(GATE_TOP_TESTS); do \
+	      TEST_OUT=$(GATE_TOP_DIR) TEST_TIMEOUT=$(GATE_TOP_TIMEOUT) dv/scripts/run_tests.sh --one top $$test $(GATE_TOP_SEED); \
+	      result=$$(cat $(GATE_TOP_DIR)/top_$${test}_$(GATE_TOP_SEED)/result 2>/dev/null || echo "FAIL no result"); \
+	      case "$$result" in \
+	        PASS*) echo "PASS top $$test $(GATE_TOP_SEED) on the netlist: $${result#PASS }";; \
+	        *) echo "FAIL top $$test $(GATE_TOP_SEED) on the netlist: $$result"; failed=1;; \
+	      esac; \
+	    done; \
+	  else \
+	    echo "FAIL the top bench did not build on the netlist, see $(GATE_TOP_DIR)/sim/top/build.log"; failed=1; \
+	  fi; \
 	else \
-	  echo "FAIL the top bench did not build on the netlist, see $(GATE_TOP_DIR)/sim/top/build.log"; failed=1; \
+	  echo "FAIL the netlist did not flatten, see $(GATE_TOP_DIR)/flat/yosys.log"; failed=1; \
 	fi; \
 	exit $$failed
 

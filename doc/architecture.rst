@@ -835,4 +835,14 @@ decides.
 ``make gates`` runs each unit that has a bench in ``dv/gates`` on its routed netlist in Icarus,
 side by side with the RTL and from X. Control outputs must be known from the first cycle after
 reset and equal to the RTL's in every cycle, and data outputs must be equal wherever their valid is
-set. The fakeram7 macros of the netlist run on the models in ``rtl/macros``.
+set. The fakeram7 macros of the netlist run on the models in ``rtl/macros``. A netlist from
+elsewhere is given with ``GATE_NETLIST`` for one unit in ``TOP``, for example a layout run in
+another tree or the ``1_2_yosys.v`` of ``make synth TOP=<unit>`` for a unit that is not routed yet.
+The netlist and the RTL must come from the same commit.
+
+``make gates-top`` runs the synthesized netlist of the whole design. Icarus first takes it from X
+through two resets on the ASAP7 cell models. Verilator then runs top-bench tests on it, with the
+reference model and without the bound checkers. Verilator did not finish reading the netlist as
+300,000 cell instances, so Yosys first replaces each cell by its Liberty function and flattens the
+design into assignments and flops. The clock gate cell has no function in the Liberty file and the
+fakeram7 macros have no Liberty model, so both stay instances of the models in ``rtl/macros``.
