@@ -184,7 +184,8 @@ GATE_TOP_VERILATOR ?= verilator --binary --timing --assert -j $(BUILD_JOBS) --x-
 # Verilator reads cell instances of the ASAP7 models too slowly for the whole design, so Yosys first
 # replaces every standard cell by its Liberty function and flattens the netlist into assignments
 # and flops. The clock gate cell has no Liberty function and the fakeram macros have no Liberty
-# model, so they stay instances of our own models in rtl/macros.
+# model, so they stay instances of our own models in rtl/macros. Internal net names are dropped,
+# which makes the file three times smaller, so only ports keep their names.
 GATE_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
 	AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
 	SIMPLE_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib)
@@ -192,10 +193,11 @@ GATE_FLAT := read_verilog -lib rtl/macros/*.v;
 GATE_FLAT += $(foreach lib,$(GATE_LIBS),read_liberty -nooverwrite -ignore_miss_func $(lib);)
 GATE_FLAT += read_verilog $(TOP_NETLIST);
 GATE_FLAT += hierarchy -check -top crs_redbox;
-GATE_FLAT += flatten;
-GATE_FLAT += opt_clean;
+GATE_FLAT += flatten -noscopeinfo;
+GATE_FLAT += opt_clean -purge;
 GATE_FLAT += tee -o $(GATE_TOP_DIR)/flat/stat.txt stat;
 GATE_FLAT += write_verilog -noattr $(GATE_TOP_DIR)/flat/crs_redbox.v
+GATE_KEPT := ^ *(ICGx1_ASAP7_75t_R|fakeram7_[0-9x]+)[[:space:]]
 MEASURE := /usr/bin/time -f "%e s, %M KB"
 
 gates-top:
@@ -215,8 +217,10 @@ gates-top:
 	  echo "FAIL netlist from X, see the logs in $(GATE_TOP_DIR)/reset"; failed=1; \
 	fi; \
 	if $(MEASURE) -o $(GATE_TOP_DIR)/flat/time.txt yosys -q -l $(GATE_TOP_DIR)/flat/yosys.log -p '$(GATE_FLAT)' \
-	     >/dev/null 2>&1; then \
-	  echo "flattened the netlist to assignments in $$(tail -n 1 $(GATE_TOP_DIR)/flat/time.txt)"; \
+	     >/dev/null 2>&1 && \
+	   [ "$$(grep -cE '$(GATE_KEPT)' $(TOP_NETLIST))" = "$$(grep -cE '$(GATE_KEPT)' $(GATE_TOP_DIR)/flat/crs_redbox.v)" ]; then \
+	  echo "flattened the netlist to assignments in $$(tail -n 1 $(GATE_TOP_DIR)/flat/time.txt)," \
+	    "$$(grep -cE '$(GATE_KEPT)' $(TOP_NETLIST)) clock gates and macros kept"; \
 	  if $(MEASURE) -o $(GATE_TOP_DIR)/sim/top/time.txt $(GATE_TOP_VERILATOR) -Irtl -f dv/tb.f \
 	       $(GATE_TOP_DIR)/flat/crs_redbox.v rtl/macros/*.v --top-module crs_tb --Mdir $(GATE_TOP_DIR)/sim/top/obj \
 	       -o ../crs_sim >$(GATE_TOP_DIR)/sim/top/build.log 2>&1 </dev/null; then \
@@ -233,7 +237,7 @@ gates-top:
 	    echo "FAIL the top bench did not build on the netlist, see $(GATE_TOP_DIR)/sim/top/build.log"; failed=1; \
 	  fi; \
 	else \
-	  echo "FAIL the netlist did not flatten, see $(GATE_TOP_DIR)/flat/yosys.log"; failed=1; \
+	  echo "FAIL the netlist did not flatten or lost clock gates or macros, see $(GATE_TOP_DIR)/flat"; failed=1; \
 	fi; \
 	exit $$failed
 

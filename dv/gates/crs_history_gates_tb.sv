@@ -201,6 +201,8 @@ module crs_history_gates_tb;
   // other ring port a few ops later, and now and then a sequence jumps far ahead or behind.
   reg     [15:0] next_seq                              [0:SOURCES-1];
   reg     [ 1:0] busy;  // pending record per ring port
+  reg     [47:0] frame_mac                             [        0:1];
+  reg     [15:0] frame_seq                             [        0:1];
   reg     [47:0] twin_mac;
   reg     [15:0] twin_seq;
   reg            twin_ready = 1'b0;
@@ -208,6 +210,7 @@ module crs_history_gates_tb;
 
   task next_op;
     reg [1:0] port;
+    integer jump;
     begin
       req_read <= 1'b0;
       req_dirs <= draw(8);
@@ -215,6 +218,8 @@ module crs_history_gates_tb;
       req_port <= port;
       if (busy[port]) begin
         req_kind <= (draw(8) == 0) ? `CRS_HOPK_CLEAR : `CRS_HOPK_COMMIT;
+        req_mac  <= frame_mac[port];
+        req_seq  <= frame_seq[port];
         busy[port] = 1'b0;
       end else begin
         req_kind <= `CRS_HOPK_TEST;
@@ -225,11 +230,11 @@ module crs_history_gates_tb;
           twin_ready = 1'b0;
         end else begin
           source = draw(SOURCES);
-          case (draw(
-              16
-          ))
+          jump   = draw(16);
+          case (jump)
             0: next_seq[source] = next_seq[source] + 16'd100 + draw(30000);
             1: next_seq[source] = next_seq[source] - 16'd1 - draw(80);
+            2: next_seq[source] = next_seq[source] - 16'd33000 - draw(1000);
             default: next_seq[source] = next_seq[source] + 16'd1;
           endcase
           twin_mac   = {24'h02_00_5E, 12'd0, source[11:0]};
@@ -238,6 +243,8 @@ module crs_history_gates_tb;
           req_mac <= twin_mac;
           req_seq <= twin_seq;
         end
+        frame_mac[port] = twin_mac;
+        frame_seq[port] = twin_seq;
       end
     end
   endtask
