@@ -171,8 +171,9 @@ gates:
 
 # GATE-LEVEL TOP
 # The synthesized netlist of the whole design from `make synth` replaces the RTL. Icarus takes it
-# from X through two resets, and Verilator runs top-bench tests on it without the bound checkers,
-# which name RTL signals. Verilator has no X, so its runs start from random flop values instead.
+# from X through two resets, and beside it Verilator runs top-bench tests on it without the bound
+# checkers, which name RTL signals. Verilator has no X, so its runs start from random flop values
+# instead.
 TOP_NETLIST ?= $(SYN_DIR)/results/asap7/crs_redbox/base/1_2_yosys.v
 GATE_TOP_TESTS ?= reset_marker line_rate_all
 GATE_TOP_SEED ?= 1
@@ -205,17 +206,19 @@ gates-top:
 	@rm -rf $(GATE_TOP_DIR)
 	@mkdir -p $(GATE_TOP_DIR)/reset $(GATE_TOP_DIR)/flat $(GATE_TOP_DIR)/sim/top
 	@failed=0; \
-	log=$(GATE_TOP_DIR)/reset/sim.log; \
-	start=$$SECONDS; \
-	sed 's/^module crs_redbox\b/module crs_redbox_gates/' $(TOP_NETLIST) >$(GATE_TOP_DIR)/reset/crs_redbox_gates.v; \
-	if iverilog -g2012 -Irtl -y rtl/macros -Y .v -o $(GATE_TOP_DIR)/reset/sim -s crs_redbox_reset_tb \
-	     dv/gates/crs_redbox_reset_tb.sv $(GATE_TOP_DIR)/reset/crs_redbox_gates.v $(GATE_CELLS) \
-	     >$(GATE_TOP_DIR)/reset/build.log 2>&1 && \
-	   vvp -n $(GATE_TOP_DIR)/reset/sim >$$log 2>&1 && tail -n 2 $$log | grep -q '^TEST PASSED'; then \
-	  echo "PASS netlist from X in $$((SECONDS - start)) s: $$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
-	else \
-	  echo "FAIL netlist from X, see the logs in $(GATE_TOP_DIR)/reset"; failed=1; \
-	fi; \
+	( log=$(GATE_TOP_DIR)/reset/sim.log; \
+	  start=$$SECONDS; \
+	  sed 's/^module crs_redbox\b/module crs_redbox_gates/' $(TOP_NETLIST) >$(GATE_TOP_DIR)/reset/crs_redbox_gates.v; \
+	  if iverilog -g2012 -Irtl -y rtl/macros -Y .v -o $(GATE_TOP_DIR)/reset/sim -s crs_redbox_reset_tb \
+	       dv/gates/crs_redbox_reset_tb.sv $(GATE_TOP_DIR)/reset/crs_redbox_gates.v $(GATE_CELLS) \
+	       >$(GATE_TOP_DIR)/reset/build.log 2>&1 && \
+	     $(MEASURE) -o $(GATE_TOP_DIR)/reset/time.txt vvp -n $(GATE_TOP_DIR)/reset/sim >$$log 2>&1 && \
+	     tail -n 2 $$log | grep -q '^TEST PASSED'; then \
+	    echo "PASS netlist from X in $$((SECONDS - start)) s ($$(tail -n 1 $(GATE_TOP_DIR)/reset/time.txt) in vvp):" \
+	      "$$(grep -B 1 '^TEST PASSED' $$log | head -n 1)"; \
+	  else \
+	    echo "FAIL netlist from X, see the logs in $(GATE_TOP_DIR)/reset"; \
+	  fi >$(GATE_TOP_DIR)/reset/result ) & reset=$$!; \
 	if $(MEASURE) -o $(GATE_TOP_DIR)/flat/time.txt yosys -q -l $(GATE_TOP_DIR)/flat/yosys.log -p '$(GATE_FLAT)' \
 	     >/dev/null 2>&1 && \
 	   [ "$$(grep -cE '$(GATE_KEPT)' $(TOP_NETLIST))" = "$$(grep -cE '$(GATE_KEPT)' $(GATE_TOP_DIR)/flat/crs_redbox.v)" ]; then \
@@ -239,6 +242,10 @@ gates-top:
 	else \
 	  echo "FAIL the netlist did not flatten or lost clock gates or macros, see $(GATE_TOP_DIR)/flat"; failed=1; \
 	fi; \
+	wait $$reset; \
+	result=$$(cat $(GATE_TOP_DIR)/reset/result 2>/dev/null || echo "FAIL netlist from X, no result"); \
+	echo "$$result"; \
+	case "$$result" in PASS*) ;; *) failed=1;; esac; \
 	exit $$failed
 
 clean:
