@@ -16,7 +16,7 @@ export BUILD_JOBS TEST_JOBS TEST_TIMEOUT MUTANT_JOBS PYTHON
 RTL_LIST ?= rtl/$(TOP).f
 RTL_FLAGS := -Irtl -f $(RTL_LIST)
 
-.PHONY: all lint elab test coverage mutants mutants-draw formal model syn-copy synth pnr gates gates-top clean
+.PHONY: all lint elab test coverage mutants mutants-draw formal model placement syn-copy synth pnr gates gates-top clean
 
 all: lint elab test
 
@@ -68,13 +68,15 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
 # FORMAL
-# The history tasks and the issue wait task run side by side. Each is a bounded run whose depth is
-# set in the .sby file, and a failed, undecided or timed-out task fails the target.
+# The history tasks and the issue wait task run side by side, and the table sweep task follows the
+# history. Each is a bounded run whose depth is set in the .sby file, and a failed, undecided or
+# timed-out task fails the target.
 formal:
 	@mkdir -p build/formal
 	@TMPDIR=/tmp sby -f -j 1 --prefix build/formal/crs_issue formal/issue/crs_issue.sby header sup & issue=$$!; \
 	sby -f -j 2 --prefix build/formal/crs_history formal/crs_history.sby bmc cover; history=$$?; \
-	wait $$issue && [ $$history -eq 0 ]
+	sby -f --prefix build/formal/crs_sweep formal/sweep/crs_sweep.sby; sweep=$$?; \
+	wait $$issue && [ $$history -eq 0 ] && [ $$sweep -eq 0 ]
 
 # PROTOCOL MODELS
 # Each model is compiled to C by rumur and must finish within MODEL_TIMEOUT seconds.
@@ -94,6 +96,13 @@ model:
 	  fi; \
 	done; \
 	[ $$failed -eq 0 ]
+
+# PLACEMENT STUDY
+# Places named and random source populations in the history, node and proxy tables with the
+# specification's hash and rules. It fails on a refused entry or an overwrite in a named population,
+# and lists the study populations that overwrite as a known issue.
+placement:
+	$(PYTHON) dv/model/crs_placement.py
 
 # SYNTHESIS AND LAYOUT
 # The flow runs on a copy of the sources in build/syn, never in the repository.

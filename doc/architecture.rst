@@ -36,18 +36,22 @@ Units
      - packing, parse window, tag, path and size checks, length prediction, ingress buffer, launch
        into the crossbar, end-of-frame status
    * - Lookup engine
-     - ``crs_lookup``
+     - ``crs_lookup``, ``crs_lookup_arb``, ``crs_lookup_stage``, ``crs_lookup_decision``,
+       ``crs_lookup_rules``
      - op arbitration, fixed pipeline, fixed rules, mode and reboot interval, sequence counters
    * - Classifier
      - ``crs_lookup_classifier``, ``crs_classifier``, ``crs_policer``
      - 32 ternary rules in flops, rule actions, committed and peak token buckets per rule, frame
        records and rule events
    * - Sequence history
-     - ``crs_history``
+     - ``crs_history``, ``crs_history_ways``, ``crs_history_modify``, ``crs_history_sweep``,
+       ``crs_history_stash``
      - duplicate discard over three bitmaps, pending records
    * - Node and proxy tables
-     - ``crs_lookup_tables``, ``crs_hash_table``, ``crs_hash_mac``
-     - ring nodes and proxies, learning, proxy sequence counters, stash, relocation, sweep
+     - ``crs_lookup_tables``, ``crs_lookup_tables_age``, ``crs_lookup_tables_window``,
+       ``crs_hash_table``, ``crs_hash_mac``
+     - ring nodes and proxies, learning, proxy sequence counters, table window, stash, relocation,
+       sweep
    * - Crossbar
      - ``crs_xbar``
      - Latin-square calendar, registered outputs
@@ -61,7 +65,8 @@ Units
      - ``crs_sup_tx``, ``crs_host_mux``, ``crs_sup_rx``, ``crs_sup_rx_merge``
      - round timing, frame building, injection into the host input, reception into ops
    * - Registers
-     - ``crs_csr``, ``crs_csr_counters``
+     - ``crs_csr``, ``crs_csr_axil``, ``crs_csr_regs``, ``crs_csr_staging``, ``crs_csr_command``,
+       ``crs_csr_table``, ``crs_csr_counters``
      - AXI4-Lite slave, configuration, rule and policer staging, table window, counters, interrupts,
        tick
    * - Primitives
@@ -76,15 +81,22 @@ end-of-frame op after ``tlast``. Two more requesters sit beside the ports: the s
 with one supervision op per good supervision frame, and the register slave with one table read per
 ``TBL_CMD`` write. The lookup engine issues at most one op every other cycle. Ring and interlink
 header ops come first (round-robin among the three), then the host header op, then one round-robin
-among the end-of-frame ops, the supervision op and the table read. A header op issued at cycle ``c``
+among the end-of-frame ops, the supervision op and the table read.
+
+The arbiter (``crs_lookup_arb``) decides from the requests and op kinds it registered in the cycle
+before, and never from the requests of the same cycle. No path therefore runs from a requester's
+``valid`` to its ``ready``, which the unit-by-unit port budgets need. Every requester holds its op
+until it is taken, and the cycle after a grant is never an issue slot, so a registered request is
+still presented when it wins. An op raised in an issue slot is seen in the cycle after it and waits
+for the next slot, which adds up to two cycles to every issue wait. A header op issued at cycle ``c``
 hands its wanted directions to the history at ``c + 4``, gets the history result at ``c + 5`` and
 returns its decision to the ingress at exactly ``c + 7``. Op and decision formats are in
 ``rtl/crs_defs.vh``.
 
 The four ports raise at most eight ops per minimum frame time (224 cycles) between them. A table
-read therefore waits for at most the op in flight, the headers that arrive meanwhile and one turn
-of the five other requesters at its own priority, about 25 cycles, which is far inside the 200
-cycles the register slave allows.
+read therefore waits for at most the slot it is raised in, the op in flight, the headers that arrive
+meanwhile and one turn of the five other requesters at its own priority, about 27 cycles, which is
+far inside the 200 cycles the register slave allows.
 
 The end-of-frame op carries the frame's status and length, and the outputs that refused the frame
 at admission (``CRS_OP_REFUSED``). Each egress queue answers every first word with an admission
@@ -117,6 +129,10 @@ Lookup pipeline
    * - 7
      - decision at the ingress
 
+``crs_lookup`` holds stages 0 to 3 and the tables, history and classifier. ``crs_lookup_decision``
+holds stages 4 to 6 with the fixed rules (``crs_lookup_rules``). The frame fields that stages 3 and
+4 only pass on are one register set (``crs_lookup_stage``), instantiated once for each stage.
+
 Supervision ops and table reads go down the same stages without a decision. A supervision op reads
 the node table on its TLV 23 MAC in stage 1 and writes in stage 3 like a ring end-of-frame op. It
 sets the learned-from-supervision bit, the arrival port's seen bit and stamp, and the RedBox MAC and
@@ -126,7 +142,7 @@ the cycle after issue.
 
 A node or proxy table read addresses one way and row in stage 1 instead of the hashed rows, takes
 the merged entry in stage 2 (RAM, write buffer and stash) and formats the ten ``TBL_DATA`` words in
-stage 3, so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
+stage 3 (``crs_lookup_tables_window``), so ``tbl_rsp_valid`` pulses four cycles after issue. A stash slot is read in the same
 way, because the table shows a slot through the select of its lookup result, and the RAM read
 then goes unused. The supervision op registers, the table window registers and the record of the
 provisional proxy load only for their own ops, so each bank sits behind a clock gate. A history read is handed to the
@@ -135,7 +151,7 @@ after issue. Only one read is in flight, because the register slave holds ``TBL_
 answer.
 
 The node and proxy tables share one core (``crs_hash_table``): four skewed ways, each a
-``crs_ram_sp``, indexed by a per-way parity hash of the MAC (``crs_hash_mac``). Writes go into a
+``crs_ram_sp``, indexed by its own byte of the MAC mix (``crs_hash_mac``). Writes go into a
 four-entry buffer that every lookup searches, and drain into the RAMs in cycles ops leave free, so a
 learning write takes effect three cycles after issue whatever the RAM is doing. Ops that post writes
 are held back while a buffer has fewer than two free entries. A provisional proxy is recorded per
@@ -155,7 +171,7 @@ and never a loop. A swap takes only an entry last seen longer ago than the one i
 fall along a chain of swaps, and entries that share all their candidates settle instead of trading
 places in every idle slot. The sweep reads a row only in a RAM cycle with no lookup and no relocation, and
 posts a removal only when no op sits between its read and its write, so it never overwrites an
-update in flight. Relocation and the sweep start only while the write buffer holds at most one
+update in flight (see `Aging sweep`_). Relocation and the sweep start only while the write buffer holds at most one
 entry, so they never take the room that learning ops wait for. A provisional proxy is never moved,
 displaced or swept.
 
@@ -235,6 +251,64 @@ The node table is never walked and has no marks.
      - out
      - one-cycle pulse after the last MAC of the walk
 
+Aging sweep
+-----------
+
+Each table runs its own sweep in ``crs_hash_table``. The sweep reads one row in a RAM cycle that no
+lookup, relocation read, buffer drain or walk read needs, and reads a row again only after the
+result of its previous read. If the row holds a stale entry, the sweep posts the removal of the
+lowest such way and reads the row again. The row is done when a read finds nothing stale. The stash
+is checked one entry per cycle, in every cycle in which no op sits between its read and its write
+and neither a relocation result nor a row removal takes the cycle. Staleness comes from
+``crs_lookup_tables_age``, one instance per table, which applies the forget time to the candidate
+and stash entries of every read.
+
+Relocation and the walk could take every RAM cycle that lookups leave. So once the sweep has waited
+16 cycles for its row it is due, and until the row is done relocation starts no move and the walk
+reads no row. Table reads keep their issue slots. A table read uses the RAM in the first cycle after
+its slot and leaves the second to the sweep, so it never keeps the sweep from reading. Holding table
+reads back would tie their 200-cycle answer bound to the sweep, which lookups can hold off for as
+long as they take every RAM cycle.
+
+Once due, a row is done within 16 cycles, plus 5 cycles for each removal and 3 for each cycle in
+which an op holds the sweep off. A frame op or supervision op holds both sweeps for two cycles
+(stages 2 and 3). ``a_sweep_bound`` in ``crs_hash_table_checker`` asserts this on every bench under
+any load, and ``make formal`` checks it on a small table (``formal/sweep/crs_sweep.sby``). The
+removal bound of the specification follows from it.
+
+* The inputs raise at most λ = 8/224 + 2/24 ops per cycle. Ring A and ring B raise three per
+  224-cycle frame (header, end and supervision op), the interlink two, and the host input two per
+  24 cycles, with frames of 24 bytes at one byte per cycle. At most 31 more ops can issue in any window: 16 from the ingress
+  op queues, 5 from the supervision queues, and one per op kind and input for the phase.
+* A row takes at most 16 cycles of waiting, one for its last result, 16 more, 5 for each of at most
+  four removals, and 3 for each hold cycle, which is 53 cycles and the holds. With a forget time of at
+  least 1,024 cycles an entry written or moved during a row's visit stays fresh for the visit (at
+  most 419 cycles), so a visit removes at most the four entries it found. The one exception is a
+  stash entry that relocation moves into a slot the visit has just emptied and that expires before
+  the visit ends. It is a fifth removal in that row, and the count per pass rather than per row
+  has not been derived again for it.
+* n rows therefore take at most (53 n + 6 × 32) / (1 - 6 λ) cycles. After an entry expires, the
+  sweep finishes its current row and reaches every row once more within rows + 1 visits, which is
+  24,602 cycles for the node table (129 visits) and 48,346 cycles for the proxy table (257 visits).
+  The specification states 24,700 and 48,400. With host frames of 60 bytes or more, as in
+  ``lookup sweep_starve``, the same count gives 12,001 and 23,584 cycles.
+* In that time each issue slot without an op gives the stash sweep a cycle unless a row removal
+  takes it, so the stash is checked many times over.
+
+The formal task bounds a due row of a 2-row table with the walk, an 8-entry stash and a wait of one
+cycle, with ops, table reads and idle slots chosen freely in every issue slot, MACs drawn from four
+values and ages below four ticks. It is bounded at depth 48, which is 24 clock cycles because the
+stash clock gates take two solver steps per cycle. A copy of the table without the precedence also
+passes at that depth, so the formal task covers the start of a due row, and whole rows are covered
+by the assertion in simulation.
+
+The unit test ``lookup sweep_starve`` holds one proxy in the stash behind four equally young
+candidates, so relocation reads in every idle slot, runs walks back to back over a table whose
+other proxies all age out at one tick, reads table slots without pause, and sends frames on all four
+inputs at the rates above with host frames of 60 bytes. All 16 watched proxies must be removed within
+23,600 cycles of their expiry. On seeds 1 and 2 the last was removed after 5,618 and 5,672 cycles. On the RTL before the
+precedence, seeds 1 to 3 saw only 7, 5 and 7 of the 16 removed within the bound.
+
 Classifier and policers
 -----------------------
 
@@ -263,8 +337,8 @@ Rule storage is most of the unit, so we keep it lean:
 * The gate enable is the bank's write select OR ``!rst_n``, so the bank sees the clock edges of a
   reset and clears. The reset data (zero) is common to all banks, so synthesis builds it once.
 * The readback of a rule is an AND-OR over the decoded ``rd_index``, which maps to far fewer cells
-  than a multiplexer tree. It is not registered, because the staging registers take it two
-  cycles after the index moved.
+  than a multiplexer tree. It is registered, so no path runs from an input of the unit to an
+  output, and the staging registers take it two cycles after the index moved.
 
 We kept the value and mask encoding for the compare. Storing "accepts 0" and "accepts 1" bits per
 key bit would make each bit's test one gate, but a value bit under a zero mask would then load back
@@ -313,9 +387,9 @@ Each policer has two banks, each behind its own ``crs_clock_gate``:
 
 Three reads cross the 32 policers, each an AND-OR over a decoded index: the refill read of the turn
 (all five fields), the debit read (both levels) and the register readback (all five). The readback
-is not registered, for the same reason as the rule readback. The readback could ride on the refill
-read if a load waited for its policer's turn, but the specification answers a load three cycles
-after acceptance, so it keeps its own read.
+is registered like the rule readback, and it keeps only the whole-byte bits of the levels. The
+readback could ride on the refill read if a load waited for its policer's turn, but the
+specification answers a load four cycles after acceptance, so it keeps its own read.
 
 In any window of ``t`` cycles a policer receives at most ``t/32 + 1`` refills, at most
 ``rho * (t + 32)`` bytes. Frames pass only while the level is positive, and at most one frame per
@@ -324,8 +398,10 @@ input is passed but not yet debited. The bytes passed in the window are therefor
 That is the arrival curve the specification gives for the express latency bound.
 
 The two modules synthesize as follows with ``make synth TOP=<module> RTL_LIST=rtl/crs_redbox.f``
-(ASAP7, slow corner, 3.0 ns clock). The worst path of both is the readback from ``rd_index`` to the
-output ports, which carry the input and output delays of the SDC.
+(ASAP7, slow corner, 3.0 ns clock). No path runs from an input port to an output port. The worst
+path of the classifier runs from ``key`` into the match vector, and that of the policers from
+``debit_index`` through the debit subtractor into a pass flag. Both start at an input port and
+carry the input delay of the SDC.
 
 .. list-table::
    :header-rows: 1
@@ -336,15 +412,15 @@ output ports, which carry the input and output delays of the SDC.
      - Clock gates
      - Worst setup slack
    * - ``crs_classifier``
-     - 22,869
-     - 8,578
+     - 23,152
+     - 8,844
      - 64
-     - 717 ps
+     - 1,589.0 ps
    * - ``crs_policer``
-     - 17,938
-     - 4,239
+     - 17,783
+     - 4,335
      - 64
-     - 627 ps
+     - 988.3 ps
 
 In the classifier, the compare (4,096 XOR gates and the mask and reduce behind them) and the
 readback AND-OR are most of the logic beside the rule flops. In the policers, the three AND-OR
@@ -386,6 +462,36 @@ ops and never inside one. It writes nothing, and it never relocates. The stash
 and the pending records change only at the end of stage 4, and no op is ever in stage 4 while
 another is in stage 3, so they need no bypass. A write that would meet a later op's read is
 deferred one cycle, and that cycle is always free because ops are at least two cycles apart.
+
+The table is split into four modules. ``crs_history`` keeps the tick count, the init walk, the row
+hashes, the request stages and the slot read, and holds the stash (``crs_history_stash``).
+``crs_history_ways`` holds the way RAMs and their port, the stage 2 compares, the stage 3 bypass and
+slot choice, and the writes in stages 5 to 7. ``crs_history_modify`` makes the stage 4 update, keeps
+the pending records and registers the response and events, and ``crs_history_sweep`` runs the aging
+sweep.
+
+Row hashes
+~~~~~~~~~~
+
+Stage 0 computes the four rows from the request MAC, or from the MAC of the stash entry that a
+relocation moves, and registers them. The node and proxy tables use the same ``crs_hash_mac``
+between their lookup MAC and the RAM address. Each instance computes the whole mix of the
+specification and keeps its own byte of it, and synthesis shares the rounds between the four
+instances that see the same MAC. In ``make synth TOP=crs_history`` the hash adds about 1,300 cells,
+and the stage 0 path from ``req_kind`` through the relocation select and the mix into the row
+registers is the worst path of the unit, with 644.5 ps of setup slack at the slow corner. In the
+node and proxy tables the mix sits between the lookup MAC select and the RAM address, and
+``make synth TOP=crs_lookup_tables`` gives that path (``lk1_header`` to a node way's
+``addr_in``) 443.4 ps of setup slack.
+
+We replaced the parity rows because each of them was a linear function of the MAC. Sources that
+differ only in a few bit positions, such as a vendor's block of sequential addresses, then land on
+the image of a small subspace, and a way whose row functions lose rank on it reaches only half of
+its rows or fewer. The ring test's own 768 sources did this to one way. The mix puts four rounds of
+4-bit S-boxes between the MAC and the rows, so the rows of such a population spread like those of
+random sources. We chose one permutation whose bytes give the ways, rather than a separate mix per
+way, for two reasons. It costs one mix instead of four, and a testbench can build any number of MACs
+that share all four rows by running it backwards, as it could with the kernel of the parity masks.
 
 Ages
 ~~~~
@@ -488,14 +594,14 @@ preamble, FCS and gap after every frame, and even an output with no gap has 64 s
 224 of a 60-byte frame at line rate. The express bound covers them as well, because the 1,566 bytes
 of one normal frame in ``theta_out`` include that overhead.
 
-The specification gives a frame 48 cycles from its byte 23 to be queued when it cuts through, and
+The specification gives a frame 50 cycles from its byte 23 to be queued when it cuts through, and
 96 cycles from its last byte when it is held. Both are about twice the pipeline's worst case:
 
-* Cut-through. The header op is raised 2 cycles after byte 23, waits at most 8 cycles for its turn
-  (the op in flight and three header ops ahead of a host op), and its decision reaches the ingress 7
-  cycles after issue. The first word then waits at most 3 cycles for its slot and passes the
-  ingress and crossbar registers, and the frame joins in the cycle the word arrives, 22 cycles
-  after byte 23 at most.
+* Cut-through. The header op is raised 2 cycles after byte 23, waits at most 10 cycles for its turn
+  (the slot it is raised in, the op in flight and three header ops ahead of a host op), and its
+  decision reaches the ingress 7 cycles after issue. The first word then waits at most 3 cycles for
+  its slot and passes the ingress and crossbar registers, and the frame joins in the cycle the word
+  arrives, 24 cycles after byte 23 at most.
 * Held. An input sends one word to one output every four cycles from the decision on. Behind a
   host that sends a byte per cycle the last word therefore leaves as long after the last byte as
   the decision came after byte 0, at most 23 + 17 cycles, and joins 5 cycles later, 45 cycles after
@@ -555,13 +661,14 @@ engine.
   neither can happen on a ring input under the arbitration rules.
 * The receiver queue cannot fill, so no op is dropped. A ring input runs at line rate, so a
   supervision frame (60 bytes or more) ends at least 224 cycles after the previous frame on that
-  input. The merged op is taken by the lookup within 64 cycles, because it waits at most for the op
-  in flight, the few headers that arrive meanwhile, one turn of the five other requesters at its
-  priority, and a node write buffer that drains in every cycle without a node read. An op therefore
-  leaves its receiver queue within two such waits (130 cycles), and a push finds at most one op
-  queued. Bound checkers assert the 64-cycle and 160-cycle waits and the room at every push. A
-  formal check of the 64-cycle wait, bounded at depth 68, sits beside the header check in
-  ``formal/issue/crs_issue.sby`` (task ``sup``), and the 160-cycle wait is asserted in simulation only.
+  input. The merged op is taken by the lookup within 66 cycles, because it waits at most for the
+  slot it is raised in, the op in flight, the few headers that arrive meanwhile, one turn of the
+  five other requesters at its priority, and a node write buffer that drains in every cycle without
+  a node read. An op therefore leaves its receiver queue within two such waits (134 cycles), and a
+  push finds at most one op queued. Bound checkers assert the 66-cycle and 160-cycle waits and the
+  room at every push. A formal check of the 66-cycle wait, bounded at depth 70, sits beside the
+  header check in ``formal/issue/crs_issue.sby`` (task ``sup``), and the 160-cycle wait is asserted
+  in simulation only.
 
 .. list-table::
    :header-rows: 1
@@ -609,7 +716,7 @@ target.
    * - capture and request
      - 2
    * - arbitration wait
-     - 6
+     - 8
    * - issue to decision back at the ingress
      - 7
    * - crossbar slot wait and register
@@ -619,7 +726,7 @@ target.
    * - editor to first output byte
      - 3
    * - margin
-     - 7
+     - 5
 
 Registers
 ---------
@@ -629,6 +736,16 @@ registered as they are accepted, and the write is applied in the next cycle, mer
 value under ``wstrb``. A read is sampled into ``rdata`` in the cycle after its address is held, so
 the read mux over plain registers and windows ends in a flop and no decode sits on the AXI4-Lite
 outputs. A counter read waits for its op in the counter engine (see `Counters`_).
+
+``crs_csr`` keeps the address decode, the write merge and the read mux, and its submodules hold the
+state:
+
+* ``crs_csr_axil``, the AXI4-Lite channels and their holding registers;
+* ``crs_csr_regs``, the configuration registers, the tick, the stash fill and the interrupts;
+* ``crs_csr_staging``, the rule and policer staging registers and the load sequence, with one
+  ``crs_csr_command`` for ``RULE_CMD`` and one for ``POL_CMD``;
+* ``crs_csr_table``, the table window;
+* ``crs_csr_counters``, the event and rule counters.
 
 Rules and policers are written through staging flops in ``crs_csr`` and reach the classifier on
 these signals:
@@ -644,14 +761,14 @@ these signals:
    * - ``rule_rd_index``, ``pol_rd_index``
      - level, the index field of ``RULE_CMD`` or ``POL_CMD``
    * - ``rule_rd_*``, ``pol_rd_*``
-     - combinational from the index, an AND-OR over the rows
+     - registered in the classifier and the policers, the row of the index one cycle earlier
    * - ``cfg_default_action``
      - level, ``DEFAULT_ACTION``
 
-A load moves the read index in the cycle after acceptance, and the staging flops take the
-classifier's read port two cycles later. We hold the write response and stall the write channel for
-those two cycles, so firmware that reads the staging registers after the response always sees the
-loaded entry. The ``C > rho`` check of a policer write compares the staging flops in the write
+A load moves the read index in the cycle after acceptance. The classifier or the policers register
+the row in the next cycle, and the staging flops take it one cycle after that. We hold the write
+response and stall the write channel for those two cycles, so firmware that reads the staging
+registers after the response always sees the loaded entry. The ``C > rho`` check of a policer write compares the staging flops in the write
 cycle and turns the response into SLVERR, so ``pol_wr_valid`` never carries a refused rate pair.
 
 The table window sets ``busy`` and ``tbl_req_valid`` together. ``tbl_req_valid`` drops on
@@ -735,33 +852,36 @@ from the pipeline as follows, and the larger ones leave room for arbitration wai
   before the read was accepted, and none that a unit registers two cycles after it or later.
 * Outputs (4 cycles). The editor registers ``TX_FRAMES``, ``TX_ERR`` and ``PRED_MISMATCH`` in the
   cycle after the last beat is accepted, so a read accepted two cycles after the beat includes them.
-* Header (64 cycles). A header op issues at most 38 cycles after byte 23, because its policer
-  check two cycles after issue falls within 40, and its events leave the lookup 7 cycles after
-  issue (``RX_FRAMES`` leaves the ingress one cycle later), so a read accepted 47 cycles after byte
+* Header (64 cycles). A header op issues at most 40 cycles after byte 23, because its policer
+  check two cycles after issue falls within 42, and its events leave the lookup 7 cycles after
+  issue (``RX_FRAMES`` leaves the ingress one cycle later), so a read accepted 49 cycles after byte
   23 includes them.
 * Queue drops (64 cycles). An egress answers admission one cycle after the first word arrives, at
-  most 48 cycles after byte 23, and registers the drop with the answer, so a read accepted 50
+  most 50 cycles after byte 23, and registers the drop with the answer, so a read accepted 52
   cycles after byte 23 includes it.
-* End of frame (96 cycles). An end op issues at most 56 cycles after the cycle that follows the
-  last beat, because its debit six cycles after issue falls within 64 cycles of the beat. Its
+* End of frame (96 cycles). An end op issues at most 58 cycles after the cycle that follows the
+  last beat, because its debit six cycles after issue falls within 66 cycles of the beat. Its
   events (``RULE_BYTES``, ``STASH_OVF``, ``TWIN_LOSS`` and ``NODE_REFUSED``) leave the lookup at most
-  six cycles after issue, so a read accepted 64 cycles after the last beat includes them. The
+  six cycles after issue, so a read accepted 66 cycles after the last beat includes them. The
   ingress registers ``RX_BAD_FCS``, ``RX_SIZE_ERR``, ``RX_TRUNC`` and ``RX_RUNT`` two cycles after
   the beat.
 * Supervision ops (256 cycles). A receiver queues the op two cycles after the last beat. The op
-  leaves the queue within 160 cycles and is issued within 64 more (``a_queue_wait`` and
+  leaves the queue within 160 cycles and is issued within 66 more (``a_queue_wait`` and
   ``a_issue_wait``), and ``SUP_RX`` leaves the lookup one cycle and ``NODE_REFUSED`` five cycles
-  after issue, so a read accepted 232 cycles after the last beat includes both.
+  after issue, so a read accepted 234 cycles after the last beat includes both.
 
-The two issue bounds, 38 cycles for a header op from its byte 23 and 56 cycles for an end op from
+The two issue bounds, 40 cycles for a header op from its byte 23 and 58 cycles for an end op from
 the cycle after its last beat, are asserted on every input by ``a_header_issue`` and ``a_eof_issue``
-in ``crs_ingress_checker``. A host header op can wait behind its own previous end op, which is the
-longest case, and a ring end op waits for room in the node write buffer. ``make formal`` checks the
-header bound on the arbiter as built, with the ingress op queues, the admission results and the write
-buffer room replaced by assumptions (see the test plan, Issue wait check). The check is bounded at
-depth 50, and the end op bound is not decided within the time of the target, so neither bound is
-proved. Under the check's assumptions an end op can wait 53 cycles, which leaves 3 cycles of the
-56.
+in ``crs_ingress_checker``. Each includes the two cycles that an op raised in an issue slot waits
+because the arbiter grants from registered requests. A host header op can wait behind its own
+previous end op, which is the longest case, and a ring end op waits for room in the node write
+buffer. ``make formal`` checks the header bound on the arbiter as built, with the ingress op
+queues, the admission results and the write buffer room replaced by assumptions (see the test plan,
+Issue wait check). The check is bounded at depth 52, and the end op bound is not decided within
+the time of the target, so neither bound is proved. The check's assumptions are weaker than the
+specification's port environment, and under them an end op can wait 57 cycles within depth 60,
+with this arbiter and with one that grants from the requests of the same cycle. Whether the
+block can reach that is not known, so the end op bound rests on simulation alone.
 
 Interrupts
 ~~~~~~~~~~

@@ -397,8 +397,8 @@ debit of that policer sets the buckets full, less the debit.
   discard subtracts ``w`` from both levels at its end, good or bad. A twin discarded as a duplicate in
   every direction, or a frame dropped for any other reason, subtracts nothing.
 
-The phase of the refill is free. A frame's check takes place within 40 cycles after its byte 23 is
-accepted, and its debit within 64 cycles after its last byte, so a level seen from the ports is known
+The phase of the refill is free. A frame's check takes place within 42 cycles after its byte 23 is
+accepted, and its debit within 66 cycles after its last byte, so a level seen from the ports is known
 to within one refill and the ops still on their way.
 
 Each input issues a frame's end before its next header, so at most one passed frame per input is
@@ -496,8 +496,8 @@ update lies further in the past than its own. A move keeps both entries' windows
 entry from the ways takes the stash slot that was left. A move never overwrites and is not counted.
 A stash entry whose four candidates are live and younger than itself therefore stays in the stash.
 
-A frame's header test takes place within 40 cycles after its byte 23 is accepted, and its commit or
-clear within 64 cycles after its last byte, like the policer check and debit of the same frame.
+A frame's header test takes place within 42 cycles after its byte 23 is accepted, and its commit or
+clear within 66 cycles after its last byte, like the policer check and debit of the same frame.
 
 Each header and end-of-frame op has one time, the number of ticks up to and including the second
 cycle after it issues. It measures every age against that time and stamps what it writes with it.
@@ -512,20 +512,46 @@ same slot. When several entries share the oldest age, which of them goes is free
 Table hashing
 ~~~~~~~~~~~~~
 
-The history, node and proxy tables use the same four hash functions of the MAC, one per way, and
-keep the low bits for their row count (8 row bits for history and proxy, 7 for the node table).
-A MAC is the 48-bit number whose most significant byte is the first byte on the wire (DA byte 0 or
-SA byte 0). Row bit ``b`` of way ``w`` is the parity of ``MAC & M(w, b)``, where ``M(w, b)`` is the
-low 48 bits of this 64-bit computation, all arithmetic modulo 2^64::
+The history, node and proxy tables take the candidate rows of a MAC from one mix of its 48 bits. A
+MAC is the 48-bit number whose most significant byte is the first byte on the wire (DA byte 0 or SA
+byte 0), and bit 0 is its least significant bit. The mix starts from ``x = MAC`` and runs four
+rounds, ``r = 0`` to 3, of three steps each:
 
-   x = 72 + 0x9E3779B97F4A7C15 * (64*w + b + 1)
-   x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9
-   x = (x ^ (x >> 27)) * 0x94D049BB133111EB
-   x = x ^ (x >> 31)
+#. ``x = x ^ K(r)``, where ``K(r)`` is the low 48 bits of ``(r + 1) * 0x9E3779B97F4A7C15``
+   computed modulo 2^64.
+#. Each of the twelve nibbles of ``x`` (bits ``4n + 3`` down to ``4n``) is replaced by ``S`` of its
+   value, from the table below.
+#. ``x = x ^ rotl(x, 7) ^ rotl(x, 22)``, where ``rotl(x, k)`` rotates the 48-bit value ``k`` bits
+   toward its most significant bit.
 
-Row bits for 7 and 8 row bits are the same functions, so a MAC's node row is its proxy row without
-bit 7. The candidate slots of a MAC are row ``h(w)`` of each way ``w``. Two MACs with the same four
-rows compete for the same slots, and the ``n``-th live entry beyond four goes to the stash.
+======  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =
+Nibble  0  1  2  3  4  5  6  7  8  9  A  B  C  D  E  F
+``S``   C  5  6  B  9  0  A  D  3  E  F  8  4  7  1  2
+======  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =  =
+
+The row of a MAC in way ``w`` (0 to 3) is bits ``8w + 7`` down to ``8w`` of the final ``x`` in the
+history and proxy tables, and bits ``8w + 6`` down to ``8w`` in the node table, so a MAC's node row
+is its proxy row without bit 7. Two examples follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - MAC
+     - Final ``x``
+     - Rows of ways 0 to 3
+   * - 00:00:00:00:00:00
+     - ``0x8C0C5651A627``
+     - 0x27, 0xA6, 0x51, 0x56
+   * - 02:60:00:00:01:05
+     - ``0xD40AFC22EA62``
+     - 0x62, 0xEA, 0x22, 0xFC
+
+Every step can be undone, so the mix is a permutation of the 48-bit values. The MACs that share all
+four history or proxy rows with a given MAC are exactly those whose final ``x`` differs from its own
+in bits 47 to 32 only, and they can be found by running the mix backwards.
+
+The candidate slots of a MAC are its rows in the four ways. Two MACs with the same four rows
+compete for the same slots, and the ``n``-th live entry beyond four goes to the stash.
 Relocation can swap a live node or proxy entry with a stash entry of the same set, so a table
 window read finds each member of a set with more than four live entries in one of its four
 candidate slots or in the stash, but not always in the slot it was first given.
@@ -561,7 +587,7 @@ is neither removed as our own nor dropped by the mode learns or refreshes its SA
 counts on its arrival port, duplicates included. A new node is refused when the table holds 256 live nodes, or when its four candidate slots and the
 8-entry stash are all taken, and every refused learning attempt is counted ``NODE_REFUSED``. A node not seen
 for ``NODE_FORGET`` ticks is removed. An entry past its forget time still counts toward the 256 or
-512 live entries until the aging sweep removes it, which takes at most one sweep pass. A frame forwarded at most once stops where its two copies
+512 live entries until the aging sweep removes it, within the bound given under `Registers`_. A frame forwarded at most once stops where its two copies
 meet, so nodes on one side of this block see a far sender's frames, supervision included, on one
 port only.
 
@@ -610,7 +636,7 @@ Otherwise the next frame may be of either class. A frame sent again after a pred
 
 A frame counts as queued at an output no later than:
 
-* 48 cycles after its byte 23 is accepted at its input, when it cuts through;
+* 50 cycles after its byte 23 is accepted at its input, when it cuts through;
 * 96 cycles after its last byte is accepted at its input, when it is held until complete.
 
 Every frame, held or not, is admitted or refused within the first bound. A frame refused at
@@ -763,8 +789,51 @@ Express latency bound
 
 Each output serves its express queue as a latency-rate server, so an express frame's latency
 (first byte in to first byte out) is bounded per flow. A flow ``i`` is the frames of one policed
-express rule that reach one output. With every rate in wire bytes per cycle (line rate 0.375), and
-``rho_j``, ``C_j``, ``n_j``, ``sigma_eff,j`` and ``b_j`` from `Policers`_:
+express rule that reach one output. Every rate is in wire bytes per cycle (line rate 0.375), and
+``sigma_i``, ``rho_i``, ``C_i``, ``n_i`` and ``P`` are those of `Policers`_.
+
+Work of one frame
+~~~~~~~~~~~~~~~~~
+
+An express frame can take fewer wire bytes at its output than its policer charge ``w``, because
+the express queue keeps no more of a frame than the pages reserved for one maximum express frame
+(see `Egress queues`_). With ``q`` the pages of one maximum express frame at the present
+``MAXF_EXP``, a frame of flow ``i`` takes at most
+
+``M_i = min(1,536, 64*q - 4) + 24``, plus 6 when the flow's frames gain a tag at that output,
+
+wire bytes there. For example, ``MAXF_EXP`` at 60 gives ``q`` = 1 and ``M_i`` = 84 for frames that
+gain no tag, and the reset value of 1,536 gives ``q`` = 25 and ``M_i`` = 1,560 or 1,566.
+
+Frames from one ring port or the interlink reach their policer checks no faster than their own wire
+time at line rate, ``L + 24`` byte times for a frame of stream length ``L``. One input therefore
+brings the output at most ``r_i`` wire bytes per cycle, plus one frame:
+
+``r_i = 0.375 * (max(L_i, 60) + 24 + e_i) / (L_i + 24)``
+
+where ``L_i`` is the shortest stream length among the flow's frames (24 when nothing limits it) and
+``e_i`` is 6 when they gain a tag at that output, or 0. Frames of 60 bytes or more that gain no tag
+give ``r_i`` = 0.375.
+
+Arrival curve at the output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wire bytes that flow ``i`` brings to the output in any ``t`` cycles are at most ``E_i(t)``, the
+smallest of these three lines:
+
+* ``s_i + rho_i*t`` from the committed bucket, with ``s_i = sigma_i + 32*rho_i + n_i*M_i +
+  rho_i*J_i``;
+* ``b_i + C_i*t`` from the peak bucket, with ``b_i = P + 32*C_i + n_i*M_i + C_i*J_i``;
+* ``n_i*(M_i + r_i*(t + J_i))`` from the inputs. A flow that takes frames from the host input
+  leaves this line out, because the host is not held to line rate.
+
+The first two lines are the arrival curve of `Policers`_ with ``M_i`` in place of 1,566 bytes for
+the frame that each input has passed and not yet debited, since that frame takes no more than
+``M_i`` at the output. The third line keeps a flow's own burst from counting as if it arrived at
+once, because it arrives at line rate and is served at nearly that rate.
+
+Bound
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -779,25 +848,31 @@ express rule that reach one output. With every rate in wire bytes per cycle (lin
    * - ``J_i``
      - 0, or 4,176 cycles when the flow's frames are held until complete, because such a frame
        reaches the queue up to one frame time after its policer check
-   * - ``c_i``
-     - ``C_i``, taken at most at ``n_i * 0.375``
-   * - ``s_i``
-     - ``sigma_eff,i + rho_i * J_i``
-   * - ``p_i``
-     - ``b_i + c_i * J_i``, taken at most at ``s_i``
    * - ``g_i``
      - 0.375 less the sum of ``rho_j`` of the other express flows to that output
    * - ``theta_out,i``
      - (1,566 + the sum of ``s_j`` of the other express flows to that output) / ``g_i``, plus 3
        cycles of editor latency
+   * - ``H_i``
+     - the largest horizontal distance between ``E_i(t)`` and ``g_i*t``, that is the largest value
+       of ``E_i(t) / g_i - t`` at ``t`` = 0 and at every ``t`` of 0 or more where two of the three
+       lines meet
    * - ``D_i``
-     - ``theta_in + theta_out,i + v + p_i / g_i + max(0, (s_i - p_i) / (c_i - rho_i) * (c_i / g_i -
-       1))``, where the last term is 0 when ``c_i`` is at or below ``rho_i``
+     - ``theta_in + theta_out,i + v + H_i``
 
-The last two terms of ``D_i`` are the largest horizontal distance between the flow's arrival curve
-``min(p_i + c_i*t, s_i + rho_i*t)`` and the service ``g_i*t``. The peak burst term ``p_i / g_i``
-stays even when ``c_i`` is at or below ``g_i``, because a full peak bucket passes one frame from
-each of the ``n_i`` inputs at once.
+The 1,566 bytes in ``theta_out,i`` are one maximum normal frame, which an express frame may find
+just started, because the output does not preempt it. The others' bursts ``s_j`` and the others'
+rates, taken out of ``g_i``, are what the output may serve ahead of flow ``i``.
+
+A frame sent again after a prediction mismatch (see `Egress editing`_) takes its output twice, once
+cut and once whole, with no choice in between. At a ring output that takes interlink frames of a
+predicted type the bound therefore counts such a frame twice: the maximum normal frame in
+``theta_out,i`` is 3,132 bytes, and a flow of such frames has ``M_i`` and ``r_i`` doubled.
+
+For a flow of frames of 60 bytes or more from one ring port that gain no tag, with ``C_i`` at or
+above line rate, the third line is the lowest at first and
+
+``H_i = M_i / g_i + (s_i - M_i) / (0.375 - rho_i) * (0.375 / g_i - 1)``.
 
 The bound holds while every flow of an output has ``g_i`` above ``rho_i`` and their backlog fits the
 express quota, that is while ``sum_j (s_j + rho_j * D_j)`` in pages (64 bytes, each frame
@@ -1034,11 +1109,19 @@ Time values are kept as 16-bit tick stamps, so a forget time or interval must be
 ticks. Every lookup treats an entry past its forget time as absent, whether or not the aging sweep
 has removed it yet. History entries keep one more stamp bit, and the history sweep visits every row
 at least once in 61,440 cycles with the ring ports at line rate, so a history entry never reads as
-live again. A node or proxy entry reads as live again when its age wraps, 65,536 ticks after its
-last update, so its sweep must remove it within 65,536 minus the forget time ticks after it expires.
-Their sweep pass takes a few thousand cycles at line-rate load, so this cannot happen
-with ``TICK`` at 1,024 cycles or more and ``NODE_FORGET`` and ``PROXY_FORGET`` at 65,528 ticks or
-less. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+live again. Changes to ``MAXF_*`` and ``QUOTA_*`` apply to frames admitted after the write.
+
+A node or proxy entry reads as live again when its age wraps, 65,536 ticks after its last update.
+Its sweep removes it, from a way or from the stash, within 24,700 cycles (node table) or 48,400
+cycles (proxy table) after the tick at which its age reaches the forget time. The bound holds at
+any traffic the inputs can carry, with table window reads, relocation and the proxy walk running
+beside it, as long as the forget time is at least 1,024 cycles (``NODE_FORGET`` or
+``PROXY_FORGET`` times ``TICK``, with a ``TICK`` of 0 taken as 1). That traffic is ring A, ring B
+and the interlink at line rate with frames of 60 bytes or more, supervision frames among them on A
+and B, and the host input at up to one byte per cycle with frames of 24 bytes or more. A node entry therefore never reads as live
+again while (65,536 - ``NODE_FORGET``) times ``TICK`` is more than 24,700, and a proxy entry while
+(65,536 - ``PROXY_FORGET``) times ``TICK`` is more than 48,400. With ``TICK`` at 1,024 cycles or
+more, this holds for every forget time from 1 to 65,488 ticks.
 
 Command registers
 ~~~~~~~~~~~~~~~~~
@@ -1048,11 +1131,12 @@ bit set. The command is taken from the register value after the write, so a byte
 keeps its old field. A write with no strobe starts nothing. A refused write (``POL_CMD`` with ``C``
 at or below ``rho``, ``TBL_CMD`` while busy) changes nothing, the command register included.
 
-* A commit (``RULE_CMD``) or policer write (``POL_CMD``) answers in the cycle after acceptance like
+* A commit (``RULE_CMD``) or policer write (``POL_CMD``) answers two cycles after acceptance, like
   any other write.
 * A load (``RULE_CMD`` or ``POL_CMD`` with bit 8 clear) holds its write response until the staging
-  registers, and for a policer ``POL_LEVEL_C`` and ``POL_LEVEL_P``, hold the loaded values. The
-  response comes three cycles after acceptance, and no other write is accepted meanwhile.
+  registers, and for a policer ``POL_LEVEL_C`` and ``POL_LEVEL_P``, hold the loaded values. They
+  are the values the rule or policer held two cycles after acceptance. The response comes four
+  cycles after acceptance, and no other write is accepted meanwhile.
 * A ``TBL_CMD`` write answers at once, and ``busy`` reads 1 from the write response until
   ``TBL_DATA`` holds the result.
 

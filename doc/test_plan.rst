@@ -75,6 +75,9 @@ Features and their tests
    * - table windows (Table windows)
      - ``lookup table_read``, ``lookup read_load`` (answer within 200 cycles under back-to-back ops),
        ``top table_window``
+   * - removal of stale node and proxy entries (Registers, Node and proxy tables)
+     - ``top sweep_stale`` (entries read before their forget time and up to past the removal
+       bound, with every input at its highest op rate)
    * - proxy walk for supervision rounds (Supervision, Sending)
      - ``lookup proxy_walk``, ``lookup walk_relearn`` (a proxy that ages out and is learned again
        during a walk is handed over once), ``lookup walk_marks`` (six walks after relearning into
@@ -84,6 +87,9 @@ Features and their tests
        over)
    * - host supervision frames to A and B only (Host frames)
      - ``lookup host_sup``
+   * - op issue from requests registered a cycle earlier
+     - ``lookup issue_phase`` (every requester raised in every phase of the issue slots, never
+       granted in the cycle it is raised, granted within two cycles when the engine is idle)
    * - egress queues (Egress queues)
      - ``top quota_three_max``, ``top line_rate_all``, ``top random_dense``, ``top host_stall``,
        ``top oversize_class``, ``top line_rate_pairs``, ``top line_rate_twins``,
@@ -141,12 +147,25 @@ Features and their tests
    * - errors on ring B, a host frame kept off the ring (Errors, Reboot interval)
      - ``top cov_ring_b_errors``, ``top cov_reboot_host``
    * - express latency bound (Express latency bound)
-     - ``top express_latency``, ``top express_latency_60``, ``top express_priority`` (strict
-       priority), ``top express_priority_all``
+     - ``top express_latency``, ``top express_latency_60``, ``top express_worst`` (the bound's
+       terms realized at one output), ``top express_priority`` (strict priority),
+       ``top express_priority_all``
    * - counters under load, read in time and across reset (Counter timing, Registers, Clock and
        reset)
      - ``top counters_storm``, ``top counters_reset``, ``top counters_load``, ``top trunc_counts``,
        ``top hist_stash_victim``
+
+``sweep_stale`` learns a node on A and a proxy on the interlink in each of three rounds, among
+traffic at the highest op rate of the removal bound in Registers: supervision frames at line rate
+on A and B (a rule keeps them off the host), 60-byte frames at line rate from the interlink, and
+60-byte frames with a foreign SA from the host at one byte per cycle. ``TICK`` is 1,024 cycles and
+both forget times are 4 ticks. Each entry's slot is read through ``TBL_CMD`` over and over from its
+learning until 2,000 cycles past its bound. A read answers for one moment between its write and
+the read that sees ``busy`` clear, and the age it shows places the tick at which the age reaches
+the forget time, so the reads together pin that tick to within one read. A read that finds the
+slot empty before that tick, or the entry present once the bound has passed since it, fails the
+test, and so does an entry read valid again after it was gone. The log gives the longest time
+from the forget time to the first read without the entry, per table, beside the bound.
 
 Supervision in the top testbench
 --------------------------------
@@ -189,8 +208,8 @@ checked. Table entries are found through the hash functions of Table hashing, by
 candidate slots and the stash of a MAC.
 
 Colliding MACs come from the specification's hash functions, implemented a second time in
-``dv/model/crs_table_hash_pkg.sv``. Every row bit is a parity of the MAC, so the MACs that share
-all four rows of a given MAC are that MAC plus any vector of the null space of those parities. The
+``dv/model/crs_table_hash_pkg.sv``. The mix is a permutation, so the MACs that share all four rows
+of a given MAC are found by running it backwards from final values that differ in bits 47 to 32. The
 reference model places node and proxy entries by the same functions, so it predicts a refusal when
 the four candidates and the stash of a set are full.
 
@@ -316,41 +335,56 @@ free inputs under the assumptions below.
      - Task
      - Result
      - Concurrent SVA
-   * - a header op issues within 38 cycles of its push
+   * - a header op issues within 40 cycles of its push
      - ``header``
-     - holds to depth 50, bounded, in ``make formal``
+     - holds to depth 52, bounded, in ``make formal``
      - ``a_header_issue``
-   * - an end op issues within 56 cycles of its push
+   * - an end op issues within 58 cycles of its push
      - ``eof``
-     - not decided, the solver did not finish step 58 (the first at which the bound can fail) of
-       depth 62 within 400 s, so the task is not in ``make formal``
+     - not decided within the time of ``make formal``, so the task is not in it (see below)
      - ``a_eof_issue``
-   * - the merged supervision op is taken within 64 cycles
+   * - the merged supervision op is taken within 66 cycles
      - ``sup``
-     - holds to depth 68, bounded, in ``make formal``
+     - holds to depth 70, bounded, in ``make formal``
      - ``a_issue_wait``
+   * - no grant finds its op withdrawn, because the arbiter grants from the requests of the cycle
+       before
+     - every task
+     - holds to the task's depth
+     - ``a_ready_with_valid``, ``a_sup_ready_with_valid``, ``a_tbl_ready_with_valid``
 
 A bounded run from reset can fail a wait bound only at a depth past the bound, so each depth is
 chosen above its bound, and only tasks that finish within the 420-second time-out are in
-``make formal``. The ``header`` task took 39 s and the ``sup`` task 56 s of wall time on a shared
-machine, and ``make formal`` runs them one after the other beside the history tasks. Copies of the
-harness with a lowered bound show that each checked property can fail. A header bound of 24 fails at
-step 49 and one of 26 holds to depth 50, so the longest header wait the check reaches is 25 or 26
-cycles. A supervision bound of 30 fails at step 33, and a bound of 44 was not decided in 400 s. End
-op bounds of 30, 44 and 52 fail at steps 32, 46 and 54, so an end op can wait 53 cycles within
-depth 56 under these assumptions, 3 cycles short of the bound. In those traces the op waits for its
-admission results and then for room that the other ring's end op and the supervision op take in
-turn. The 8-cycle room assumption is therefore what decides the end op bound. The receiver queue wait (``a_queue_wait``, 160
-cycles) and the room at every push need a depth past 224 cycles and are not checked. An ``abc pdr``
-run of an earlier form of the harness did not converge in 400 s, so nothing here is proved unbounded.
+``make formal``. The ``header`` task took 42 s and the ``sup`` task about 130 s of wall time on a
+loaded shared machine, and ``make formal`` runs them one after the other beside the history tasks.
+
+Copies of the harness with a lowered bound show that each checked property can fail, and that the
+waits the check reaches grow with its depth:
+
+* A header bound of 24 fails at step 49, and bounds of 25 and 26 hold to depth 50. A bound of 27
+  fails at step 52 of depth 60, with this arbiter and with one that grants from the requests of
+  the same cycle. The 40-cycle bound is therefore checked only as far as depth 52.
+* A supervision bound of 30 fails at step 33.
+* End op bounds of 54 and 56 fail at steps 56 and 58, so under these assumptions an end op can wait
+  57 cycles within depth 60. An arbiter that grants from the requests of the same cycle fails a
+  bound of 56 at step 58 as well. A bound of 58 at depth 62 was not decided in 400 s (the solver
+  finished step 59). In these traces the op waits for room that the other ring's end op and the
+  supervision op take in turn, while header ops and back-to-back table reads take the slots
+  between. The 8-cycle room assumption, ports that take a byte in every cycle and table reads
+  without a gap are weaker than the specification's environment. We have not checked whether the
+  block can reach such a wait, and nothing here bounds the end op wait.
+
+The receiver queue wait (``a_queue_wait``, 160 cycles) and the room at every push need a depth past
+224 cycles and are not checked. An ``abc pdr`` run of an earlier form of the harness did not converge
+in 400 s, so nothing here is proved unbounded.
 
 Policers and the express bound
 ------------------------------
 
 The model keeps each policer as a continuous bucket in 2^-16 bytes. The design refills every 32
 cycles at a phase of its own and checks and debits a few cycles after the bytes the testbench sees,
-so the model calls a check only when the level is clear of that band (one refill, plus 40 cycles of
-refill and any debit within 64 cycles of the check). A check inside the band fails the test, because
+so the model calls a check only when the level is clear of that band (one refill, plus 42 cycles of
+refill and any debit within 66 cycles of the check). A check inside the band fails the test, because
 its outcome cannot be predicted. The policer tests therefore send their frames on a fixed period
 chosen so that levels alternate well clear of zero, and the period walks the ops across every
 refill phase. ``POL_LEVEL_C`` and ``POL_LEVEL_P`` are read back against the same band.
@@ -360,7 +394,28 @@ simultaneous bursts while every input runs at line rate with normal traffic. Eac
 computed from the Express latency bound, and the log shows it beside the measured maximum. The test
 fails when a measured maximum exceeds its bound, when a conforming express frame is missing, or when
 the flow set does not fit the express quota. The frames each policer passed are also checked against
-the arrival curve of Policers.
+the arrival curve of Policers, and the wire bytes each flow brings to its output against the
+arrival curve of Express latency bound, both from the last policer write on, because a write fills
+the buckets.
+
+``express_worst`` builds the case the bound describes at the host output. A, B and the interlink
+each send four normal frames of 1,536 bytes to the host, so its normal queue stays full, and the
+host output drains at line rate with 24 byte times after every frame, as a MAC does. ``MAXF_EXP``
+is 60, so every express frame takes 84 wire bytes at most. Each of the three express flows (one
+policed express rule per input, sigma 925 bytes, rho 0.005 byte per cycle, C at line rate) then
+sends its whole bucket of twelve 60-byte frames, and a thirteenth that its policer must drop. The
+bursts start when the host output reaches beat 1,400 of a normal frame, timed from the ports so
+that their first byte 23 comes a few cycles after that frame's last beat, when the output has
+already chosen the next normal frame. Every express frame then waits for one whole normal frame and
+for the others' bursts. In each of three rounds one flow starts 8 cycles late, so that its last
+frame is the last one served. The test fails when:
+
+* a round did not build the case (the frame ahead of its first express frame is not a 1,536-byte
+  normal frame chosen at most 48 cycles before the round's first byte 23);
+* a flow's measured maximum exceeds its ``D_i``, or lies a whole normal frame (4,160 cycles) or
+  more below it, so that one more normal frame ahead of an express frame could go unseen;
+* the host output starts a normal frame while an express frame is surely queued, or meets fewer
+  such choices than the rounds' 108 express frames.
 
 ``cls_random_police`` draws rules as ``cls_random`` does, with the police action on about half of
 them and random (sigma, rho, C) on most of their policers. The first policed rule of each round keeps
@@ -372,7 +427,7 @@ outputs and every rule counter are then compared with the model. The run fails w
 frames passed a policer or fewer than 10 were dropped by one.
 
 ``express_priority`` loads the host output three times over with normal frames from A, B and the
-interlink and puts express frames in between. Each express frame counts as queued 48 cycles after
+interlink and puts express frames in between. Each express frame counts as queued 50 cycles after
 its byte 23 when it cuts through, and 96 cycles after its last byte when it is held (Strict
 priority). A normal frame fails the test when an express frame for its output was queued by the
 cycle in which the frame before it ended there and started after it. A run in which fewer than
@@ -456,12 +511,12 @@ Queue admission
 ---------------
 
 The model keeps, for each output, the frames it admitted with their reservation, and after their
-last word the pages they kept. The egress acts on the first and last words, up to 48 cycles after
-the byte 23 and the tlast that the model sees, so the model decides a frame 48 cycles after its byte
+last word the pages they kept. The egress acts on the first and last words, up to 50 cycles after
+the byte 23 and the tlast that the model sees, so the model decides a frame 50 cycles after its byte
 23 against two bounds of the pages taken:
 
 * the upper bound counts every frame that may be ahead of it, at its full reservation unless it
-  ended more than 48 cycles before;
+  ended more than 50 cycles before;
 * the lower bound counts only frames surely admitted ahead of it and still stored, less two pages
   that the head frame may have read out. It exists only for an output whose ``tready`` the test
   holds low, because the model does not see frames leave.

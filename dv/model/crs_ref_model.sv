@@ -243,8 +243,8 @@ module crs_ref_model;
   // called and is counted in police_ambiguous, which fails the test.
   localparam longint PEAK_DEPTH = 1566;
   localparam longint REFILL_CYCLES = 32;
-  localparam longint HEADER_SLACK = 40;  // byte 23 to the policer check
-  localparam longint END_SLACK = 64;  // tlast to the debit
+  localparam longint HEADER_SLACK = 42;  // byte 23 to the policer check
+  localparam longint END_SLACK = 66;  // tlast to the debit
   localparam longint ONE_BYTE = 65536;
 
   longint      pol_sigma           [RULES];
@@ -281,6 +281,7 @@ module crs_ref_model;
   int          pol_open_drops      [RULES];  // open frames found dropped by earlier syncs
   longint      passed_cycle        [RULES] [$];  // header cycle of each debited frame
   longint      passed_wire         [RULES] [$];
+  longint      pol_written         [RULES] [$];  // cycle of each policer write
 
   int unsigned saved_rule_frames   [RULES];
   int unsigned saved_rule_policed  [RULES];
@@ -425,6 +426,7 @@ module crs_ref_model;
     pol_open_capped[r][0] = 1;
     pol_open_capped[r][1] = 1;
     pol_stamp[r] = now;
+    pol_written[r].push_back(now);
   endfunction
 
   // Debits whose op may not have reached the policer yet
@@ -746,7 +748,7 @@ module crs_ref_model;
   // does not see frames leave, so only an output held without tready has a lower bound.
   localparam int PAGES = 256;
   localparam int PAGE_BYTES = 64;
-  localparam longint ADMIT_WINDOW = 48;
+  localparam longint ADMIT_WINDOW = 50;
   localparam int HEAD_READ_PAGES = 2;  // pages the head of a held output may have given back
   localparam int ADM_PENDING = 0;
   localparam int ADM_IN = 1;
@@ -950,6 +952,7 @@ module crs_ref_model;
     history_unsure.delete();
     history_stamp.delete();
     history_overwrites = 0;
+    hist_stash_high = 0;
     hist_slot.delete();
     foreach (hist_stash_used[i]) hist_stash_used[i] = 0;
     foreach (refused_header[o]) begin
@@ -1208,6 +1211,7 @@ module crs_ref_model;
 
   bit [31:0] history_rows[bit [47:0]];
   int history_overwrites;
+  int hist_stash_high;  // most live stash entries after an exact insert
 
   function automatic bit [31:0] history_set(bit [47:0] source);
     bit [31:0] rows;
@@ -1313,6 +1317,14 @@ module crs_ref_model;
     end
     hist_stash[target] = displaced;
     hist_stash_used[target] = 1;
+    if (hist_stash_fill() > hist_stash_high) hist_stash_high = hist_stash_fill();
+  endfunction
+
+  function automatic int hist_stash_fill();
+    int fill;
+    fill = 0;
+    foreach (hist_stash_used[i]) if (hist_stash_used[i] && hist_live(hist_stash[i])) fill++;
+    return fill;
   endfunction
 
   // Where the model holds an entry: a way slot key, 1024 + a stash slot, or -1
