@@ -188,8 +188,10 @@ GATE_TOP_TESTS ?= reset_marker line_rate_all
 GATE_TOP_SEED ?= 1
 GATE_TOP_TIMEOUT ?= 14400
 GATE_TOP_DIR ?= build/gates_top
+# The design's C++ is compiled at -O0, because gcc at the default -Os took over 30 minutes for each
+# of the largest files of the flattened netlist and -O0 takes about 20 seconds.
 GATE_TOP_VERILATOR ?= verilator --binary --timing --assert -j $(BUILD_JOBS) --x-assign unique --x-initial unique \
-	--timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style
+	--timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Verilator reads cell instances of the ASAP7 models too slowly for the whole design, so Yosys first
 # replaces every standard cell by its Liberty function and flattens the netlist into assignments
