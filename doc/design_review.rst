@@ -529,6 +529,64 @@ checked the newly specified counter, truncation and stash rules against the RTL.
        a limit of the specification.
      - none
 
+Review of the complete block
+----------------------------
+
+The complete block was read once more as a design review, with ``bash .ci/run`` passing on it. The
+RTL was complete, and the findings below were fixed in the RTL, the specification and the tests.
+The next section is the review of those fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 34 20
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - Every row bit of the table hash was the parity of the MAC under a mask, so each way was
+       linear over GF(2). Sources that differ in a few bit positions, as blocks of sequential
+       addresses do, fell onto the image of a small subspace. ring_768's own population used 160
+       of way 2's rows, and twelve blocks of 64 sequential MACs overwrote the history stash 56
+       times in a placement model of the specification's rules. An overwrite under a high frame
+       rate can let a twin through twice, and the node and proxy tables refused sources.
+     - data corruption
+     - Fixed. The rows come from a four-round mix of the MAC with a 4-bit S-box and a rotation
+       diffusion, stated in "Table hashing" with two worked examples. The placement study and the
+       reference model compute it from that text. Every named population now reaches 237 to 250 rows
+       per way with no overwrite or refusal. About 2% of structured and random populations still
+       overwrite the stash under the specification's relocation rule, as an ideal random hash
+       does, and the README lists that.
+     - ``make placement``, ``ring ring_768_grid``, ``ring ring_768_random``, ``top fill_*``
+   * - The node and proxy sweeps had no guaranteed slot. Relocation moves, proxy walks and table
+       reads could take every slot that lookups left, so the pass that keeps a stale entry from
+       reading as live again after its 16-bit age wraps was measured (at most 1,110 cycles), not
+       bounded.
+     - risk
+     - Fixed. Each sweep takes precedence over relocation and the walk once it has waited 16
+       cycles. The specification states removal within 24,700 cycles (node) and 48,400 (proxy)
+       after the forget time at any port load, and the forget-time rule that follows.
+       ``a_sweep_bound`` asserts the row bound on every bench. The sweep's row pass also no longer
+       skips a row after back-to-back reads.
+     - ``lookup sweep_starve`` (fails on the RTL before the fix), ``top sweep_stale``,
+       ``formal/sweep/crs_sweep.sby``
+   * - The express tests measured at most 3,236 cycles against a bound of 23,284, so they could
+       catch only gross starvation.
+     - risk
+     - Fixed. The bound now takes the express frame size from ``MAXF_EXP`` and a line-rate arrival
+       line per input, and ``express_worst`` builds the bound's worst case at one output, within
+       630 cycles of it. A planted wrong frame choice fails the test.
+     - ``top express_worst``, deliberate test bug p01
+   * - ``crs_history.v``, ``crs_csr.v``, ``crs_lookup_tables.v`` and ``crs_lookup.v`` were past
+       the house limit of about 600 lines of logic.
+     - style
+     - Fixed. Each is split along its sub-blocks. Lookup stages 3 and 4 share one stage register
+       module, the rule and policer staging share one command register module, and the node and
+       proxy age checks share one module. ``crs_hash_table.v`` and ``crs_ingress.v`` stay whole at
+       about 550 lines of logic.
+     - the unit and top tests of each unit, and old against new side by side in random
+       simulation for ``crs_history``, ``crs_csr`` and ``crs_lookup``
+
 Review of the table hash, the sweep precedence and the issue grant
 ------------------------------------------------------------------
 

@@ -24,13 +24,17 @@ block through a 32-bit AXI4-Lite slave. The RTL is hand-written Verilog-2005 and
 - Ingress parsing of the first 24 bytes, HSR tag, path and LSDU size checks, runt drop, truncation
   past 1,536 bytes, and length prediction for interlink IPv4, IPv6, ARP, GOOSE, SV, PTP and 802.3
   frames so that they cut through with a correct LSDU size.
-- A shared lookup engine with one op every other cycle and the decision 7 cycles after issue,
-  applying the fixed HSR forwarding rules, the mode bits and the reboot interval.
+- A shared lookup engine with one op every other cycle, granted from the requests of the cycle
+  before, and the decision 7 cycles after issue, applying the fixed HSR forwarding rules, the mode
+  bits and the reboot interval.
 - Sequence history table of 4 x 256 skewed slots and an 8-entry stash, three 64-bit bitmaps per
   source (forward, interlink, host), a fixed 8-stage read-modify-write pipeline with full bypass,
   per-port pending records committed or cleared at the frame's end, and an aging sweep.
+- Table rows from one non-linear mix of the MAC (four rounds of a 4-bit S-box and a rotation
+  diffusion), so that blocks of sequential or strided addresses spread like random ones.
 - Node table (256 entries in 4 x 128 slots) and proxy table (512 entries in 4 x 256 slots) with
-  learning, per-proxy sequence counters seeded from our own counter, and provisional proxies.
+  learning, per-proxy sequence counters seeded from our own counter, provisional proxies, and
+  aging sweeps that take precedence over relocation and the proxy walk after 16 cycles of waiting.
 - A 4x4 crossbar on a fixed Latin-square calendar, 2.7 times line rate per pair, with no arbitration.
 - Per output, 16 KiB of paged buffer with express and normal queues, page quotas, admission by
   reservation, cut-through for frames that may leave early and store-and-forward for the rest.
@@ -77,12 +81,13 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make test` | builds every bench once with line and cover-point coverage and runs every line of `dv/tests/*.list` with assertions on, from random initial state, and checks every output pcap with tshark | yes |
 | `make coverage` | merges the coverage data that `make test` left, and fails on a file of `rtl/` under 90% of its lines or branches, an exclusion in `dv/tests/coverage_exclusions.txt` without a reason, a listed test without data, or an unhit cover point of the test plan | yes |
 | `make mutants` | runs the mutants of `dv/mutants/mutants.tsv` against their tests | yes |
-| `make formal` | SymbiYosys proof of the history pipeline at small sizes, with a time-out of 420 s per task, and bounded checks of the header and supervision op issue waits | yes |
+| `make formal` | SymbiYosys proof of the history pipeline at small sizes, with a time-out of 420 s per task, bounded checks of the header and supervision op issue waits, and a bounded check of the node and proxy sweep's row bound | yes |
+| `make placement` | places named and random populations of 768 sources in the history, node and proxy tables with the specification's hash and rules (`dv/model/crs_placement.py`), fails on a refused entry or a stash overwrite in a named population, and lists the study populations that overwrite as a known issue | yes |
 | `make model` | Murphi models through rumur | no |
 | `make synth` | ASAP7 synthesis with the slang frontend and OpenSTA at the slow corner | no |
 | `make pnr` | the stock OpenROAD flow through routing, unit by unit with `TOP=` and `RTL_LIST=` | no |
-| `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue, ingress) against its RTL in Icarus, from X, under random traffic | no |
-| `make gates-top` | the synthesized full netlist from X in Icarus, then top-bench tests on it in Verilator without the bound checkers | no |
+| `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue, ingress, register block, classifier, policers, history, node and proxy tables, lookup engine) against its RTL in Icarus, from X, under random traffic; `GATE_NETLIST=` with one `TOP=` takes another netlist, such as a unit's synthesized one | no |
+| `make gates-top` | the synthesized full netlist from X in Icarus, and beside it top-bench tests in Verilator on the same netlist flattened by Yosys into the cells' Liberty functions, without the bound checkers | no |
 
 CI prints one line per check and ends with `N passed, N failed`. On an 8-core machine, with a full
 synthesis and two layouts running beside it, the last whole run took 48 minutes and ended with 275
@@ -97,10 +102,10 @@ with the output idle. The target is 96 cycles.
 
 | Path | Measured (cycles) | Target | Measured by |
 |---|---|---|---|
-| ring to ring | 80 | 96 | `make test` (`latency_ring`) |
-| ring to interlink | 79 | 96 | `make test` (`latency_ring`) |
-| ring to host | 80 | 96 | `make test` (`latency_ring`) |
-| interlink to ring, predicted types | 80 | 96 | `make test` (`latency_inter_ring`) |
+| ring to ring | 82 | 96 | `make test` (`latency_ring`) |
+| ring to interlink | 83 | 96 | `make test` (`latency_ring`) |
+| ring to host | 83 | 96 | `make test` (`latency_ring`) |
+| interlink to ring, predicted types | 83 | 96 | `make test` (`latency_inter_ring`) |
 | interlink to ring, unknown length, 66 / 306 / 1,006 bytes out | 168 / 808 / 2,676 | 96, known miss | `make test` (`latency_inter_ring`) |
 | host to ring, 66 / 506 bytes out | 170 / 1,343 | held by design | `make test` (`latency_inter_ring`) |
 
@@ -111,12 +116,18 @@ Other figures, with the target that measured each:
 | minimum frames at line rate on all four ports, no output oversubscribed (A to B, B to A, interlink to host, host to interlink) | no drop, every frame delivered, every output busy 0.2679 of 58,240 cycles with `tvalid`, 0.375 on the wire (3 in 8) | `make test` (`line_rate_pairs`) |
 | the same with twins of every ring frame on both ring ports | no drop, every frame delivered once, ring outputs 0.1339 (each carries half its input's frames), interlink and host 0.2679 | `make test` (`line_rate_twins`) |
 | minimum frames at line rate on all four ports, three outputs oversubscribed | every drop counted as `DROP_NORMAL` at the oversubscribed outputs (372, 372, 354 and 0 at A, B, interlink and host) | `make test` (`line_rate_all`) |
-| express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,630, 1,490 and 1,486 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
-| express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,236, 3,094 and 2,693 cycles against a bound D of 23,284 cycles for each flow, no express drop | `make test` (`express_latency`) |
+| express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,630, 1,490 and 1,486 cycles against a bound D of 10,979 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
+| express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,236, 3,094 and 2,693 cycles against a bound D of 10,979 cycles for each flow, no express drop | `make test` (`express_latency`) |
+| express latency at its worst case: 1,536-byte normal frames at line rate from three inputs into the host output, which drains with a MAC's gap, and three express flows (ring A, ring B, interlink, sigma 925 bytes, rho 0.005 bytes per cycle, C at line rate, `MAXF_EXP` 60) whose full buckets reach the output 5 cycles after it chose a maximum normal frame, in three rounds | measured maximum 9,591 cycles for each flow against a bound D of 10,221 cycles, a margin of 630 cycles, less than the 4,160 cycles one more normal frame adds | `make test` (`express_worst`) |
+| the same test against a copy of the design in which an output that has just sent an express frame chooses one normal frame ahead of the queued express frames (deliberate test bug p01 of `dv/mutants/planted.tsv`) | fails: the checker assertion `a_express_first` stops the run, and with the egress queue checker left out the test's own check measured 26,231 cycles for every flow against D of 10,221 | `make mutants` (p01), and one run by hand without the checker |
+| stale node and proxy entries read through the table windows with every input at its highest op rate (supervision frames at line rate on A and B, the interlink at line rate, the host at a byte per cycle) | removed at most 249 cycles (node) and 473 cycles (proxy) after their forget time, against the bounds of 24,700 and 48,400 cycles, never early | `make test` (`sweep_stale`) |
+| node and proxy sweep starved by relocation in every idle slot, back-to-back proxy walks and table reads, with frames on all four inputs | last of 16 watched proxies removed 5,618 and 5,672 cycles after expiry (seeds 1 and 2) against 23,600 for that load; the RTL before the sweep precedence removed only 7, 5 and 7 of 16 in that time (seeds 1 to 3) | `make test` (`lookup sweep_starve`) |
 | strict priority at a busy host output, express and normal frames from every input | 52 express frames, 51 of them behind a frame on the wire (longest wait 1,024 cycles), no normal frame chosen while an express frame was queued | `make test` (`express_priority`) |
 | strict priority at every output, every output offered three times its rate | 45, 50, 49 and 60 choices at A, B, interlink and host in which an express frame was surely queued, each of them express; 2 to 5 open choices per output | `make test` (`express_priority_all` seed 1) |
 | event and rule counters with every event line pulsing each cycle and back-to-back register reads | longest wait of a counter word between merges 477 cycles, against the 480 that size its pending count | `make test` (`counters stress`) |
 | 768 sources on a 64-node ring, 1% loss and 1% FCS corruption on the block's links | no frame delivered or forwarded twice, none lost, history stash high-water 8 of 8, no stash overwrite | `make test` (`ring_768`) |
+| the same with the sources in twelve blocks of 64 sequential MACs, and with random MACs | no frame delivered or forwarded twice, no stash overwrite, every source held once; stash high-water 4 of 8 (blocks) and 5 of 8 (random) | `make test` (`ring_768_grid`, `ring_768_random`) |
+| 768 sources learned at the top from each named population (below), 256 into the node table and 512 into the proxy table | every history slot equal to the reference model's placement, stash high-water equal to the model's, no `STASH_OVF`, no `PROXY_REFUSED`, `NODE_REFUSED` only past the 256-entry limit | `make test` (`fill_*`) |
 | time from reset to `tready` and `STATUS.init_done` | 258 and 261 cycles | `make test` (`reset_sources_active`) |
 | full design synthesis, ASAP7 slow corner, 3.0 ns | 296,198 cells, 92,861 µm² with 49 fakeram7 macros and 151 clock gates, worst setup slack +1,064.1 ps (ring A `tvalid` into the ingress's end records), worst hold slack with ideal clocks -8.1 ps (output flops such as `irq` and the editors' to the output ports, which are timed against the neighbours' 50 ps clock latency) and -2.2 ps (queue flops into the page-link macros), both left to the clock tree and hold repair of layout | `make synth` |
 | editor layout | routed, 0 DRC violations, setup +939.2 ps, hold +0.5 ps, no hold buffer | `make pnr TOP=crs_egress_editor` |
@@ -125,10 +136,35 @@ Other figures, with the target that measured each:
 | crossbar layout | routed, 0 DRC violations, setup +1,732.0 ps, hold +23.4 ps, no hold buffer | `make pnr TOP=crs_xbar` |
 | crossbar netlist from X | every control output known from the first cycle after reset, and 89,761 words over 40,000 cycles with a reset in mid-traffic equal to the RTL's | `make gates TOP=crs_xbar` |
 | synthesized full netlist from X | every control output known from the first cycle after each of two resets, the reset marker first on every output, register reads at their reset values, 9,633 beats | `make gates-top` (Icarus step) |
-| history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 13 from any consistent table of 2 ways x 2 rows with a 2-entry stash; stash hit and relocation reached at step 6, insert at step 8, overflow at step 9, an answer after relocation at step 13; 21 to 100 s on 2 cores | `make formal` |
-| op issue waits | a header op issues within 38 cycles of byte 23 (bounded, depth 50) and a supervision op within 64 cycles of leaving its queue (bounded, depth 68), on the lookup arbiter and the supervision op merge with the ingress op queues modelled | `make formal` |
+| history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 13 from any consistent table of 2 ways x 2 rows with a 2-entry stash; stash hit and relocation reached at step 6, insert at step 8, overflow at step 9, an answer after relocation at step 13; 21 to 100 s on 2 cores, with the table hash of this release (95 s in a loaded run) | `make formal` |
+| op issue waits | a header op issues within 40 cycles of byte 23 (bounded, depth 52) and a supervision op within 66 cycles of leaving its queue (bounded, depth 70), on the lookup arbiter and the supervision op merge with the ingress op queues modelled; no op is granted from a request sample it no longer presents | `make formal` |
+| node and proxy sweep row bound | a due row of a 2-row table with the walk and an 8-entry stash is finished within 16 cycles plus 5 per removal and 3 per hold cycle, with ops, table reads and idle slots free in every slot; bounded at depth 48 (24 clock cycles) | `make formal` |
 | line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,829 of 2,842) and 99.3% of branches (1,387 of 1,397) in all, every cover point of the test plan hit | `make coverage` |
 | Murphi models | duplicate discard, 1,017,711 states, and history pipeline, 844,604 states, no error | `make model` |
+
+Table placement, from `make placement`: 768 sources of each named population inserted one by one
+into the history table with relocation settled in between, and the first 256 and 512 of them into
+the node and proxy tables. The old parity rows are given beside the mix for comparison.
+
+| Population | History slots used per way, parity rows | Stash high-water, parity rows | Overwrites, parity rows | History slots used per way, mix | Stash high-water, mix | Overwrites, mix | Nodes or proxies refused, mix |
+|---|---|---|---|---|---|---|---|
+| ring_768 (64 nodes, 704 proxies 02:60:00:00:NN:II) | 256 241 130 134 | 8 | 0 | 243 226 187 109 | 3 | 0 | 0 |
+| 12 blocks of 64 sequential MACs | 256 256 128 64 | 8 | 56 | 244 223 181 117 | 4 | 0 | 0 |
+| 64 blocks of 12 | 256 256 128 128 | 1 | 0 | 245 222 187 108 | 7 | 0 | 0 |
+| sequential under one OUI | 256 256 256 0 | 0 | 0 | 243 233 192 99 | 2 | 0 | 0 |
+| stride 2 | 256 256 256 0 | 0 | 0 | 242 229 189 106 | 3 | 0 | 0 |
+| stride 16 | 256 256 160 96 | 1 | 0 | 244 227 186 108 | 3 | 0 | 0 |
+| stride 256 | 256 256 160 96 | 1 | 0 | 242 233 176 115 | 3 | 0 | 0 |
+| random | 248 223 189 104 | 4 | 0 | 244 223 180 116 | 6 | 0 | 0 |
+
+Over 1,000 structured populations (random blocks of MAC bits below bit 24) and 1,000 random ones,
+the stash high-water is distributed as follows with the mix. The parity rows overwrote the stash in
+130 structured populations (4,724 overwrites) and refused nodes in 14 and proxies in 2.
+
+| Populations | 0 | 1 | 2 | 3 | 4 | 5 | 6 | 7 | 8 | Overwrote the stash | Refused |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| structured | 0 | 31 | 87 | 183 | 227 | 189 | 150 | 84 | 49 | 20 (28 overwrites, at most 4) | 0 |
+| random | 0 | 24 | 123 | 189 | 226 | 182 | 122 | 84 | 50 | 16 (26 overwrites, at most 4) | 0 |
 
 Each unit was also synthesized on its own with `make synth TOP=<unit> RTL_LIST=rtl/crs_redbox.f`,
 in the same flow and at the same corner as the full design. The lookup engine contains the history,
@@ -165,22 +201,25 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 
 - Interlink frames of an unknown length toward the ring, and every host frame, are held until complete and miss the 96-cycle target by design (figures above).
 - The lookup engine is still the largest unit (unit table above). What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
-- The port constraints do not add up across a unit boundary. Maximum input and output delays are 900 ps each, 1,800 ps of a 2,950 ps cycle, so two units laid out one at a time can each pass while a path that crosses between them with logic on both sides is up to 1,150 ps over the cycle; only the full-design `make synth` times such paths, with ideal clocks. One 50 ps neighbour latency also makes input setup optimistic and the output hold check empty for units whose own clock tree is deeper (the egress queue's is 290 to 440 ps), and the minimum input delay assumes 50 ps more hold than the minimum output delay makes a sender keep. A contract in which the budgets add up (inputs at 1,500 ps including a 50 to 500 ps neighbour latency, outputs settled by 1,500 ps, outputs held to 200 ps) was tried with `make synth TOP=<unit>`: it fails setup on the three paths that run from an input straight to an output, the classifier and policer read-back (`rd_index` to `rd_action`, -432.6 ps, and to `rd_level_p`, -522.6 ps) and the lookup arbiter (`op_valid` to `op_ready`, -730.4 ps). Those paths need a register or budgets of their own before the contract can replace the present one.
-- The timing scripts treat `rst_n` as a false path, which also removes the checks from `rst_n` to the enables of the 151 clock gates. Timed separately, they pass with margin (policer +1,574.7 ps setup and +193.4 ps hold).
-- `make pnr` runs unit by unit, because the full design is too large for a layout here. The crossbar, the editor and the ingress are routed. The egress queue's layout gets through clock tree synthesis at 25% utilization, but its routing has not finished, and its register clock tree, 290 to 440 ps deep, costs about 1,600 hold buffers against the 50 ps neighbour latency. No unit with clock gates is routed: the policer's layout placed its 64 gates at 174 ps of clock latency and its registers near 300 ps and needed 491 hold buffers after clock tree synthesis, but its routing did not finish. `make gates` needs each unit's routed netlist.
+- The port contract in `syn/constraints.sdc` now adds up across a unit boundary (inputs at 1,500 ps, outputs settled by 1,500 ps and held to 200 ps, separate minimum and maximum delays, the `rst_n` false path limited to flop data pins). Under it two units fail `make synth TOP=<unit>` at the slow corner: `crs_lookup_tables` by -216.4 ps, from the `now` input through the age compare into the enable of a node stash row clock gate, and `crs_lookup` by -28.9 ps, from `cfg_proxy_forget` into the proxy write buffer (and -16.7 ps from `cfg_node_forget` into the table window). Both need the tick count and the forget times registered inside the tables, which is not done. `rst_n` gates the ready and valid outputs without a flop in five places (ingress `s_tready`, editor `s_ready` and `m_tvalid`, the AXI4-Lite readies, the host input's ready), because no transfer may pass in the first cycle of a reset, so it has its own 1,000 ps input budget. That rests on the top level delivering `rst_n` from a register through buffers only, which is an assumption about the integration and not part of the specification. The unit figures in the table above are from the constraints before the contract, except where the layout notes give them under it.
+- No unit is routed under the new port contract. `make pnr` runs unit by unit, because the full design is too large for a layout here. The egress queue, with its macros placed by hand (`syn/queue_macros.tcl`), got through clock tree synthesis (721 hold buffers) and global routing without overflow (setup +440.6 ps, hold -0.6 ps before the 20 ps repair margin), but its detailed routing was stopped by the out-of-memory killer at 80% of the first pass with 1,735 violations and 12.6 GB. Why the router needs that much memory and leaves that many violations on this unit is not established, and routing congestion is not the cause. The policer layout reached 40% of its first detailed routing pass (4,125 violations, 6.7 GB, setup +208.0 ps and hold +20.1 ps after global routing, 681 hold buffers at clock tree synthesis) and was stopped to leave memory for the test run. The crossbar, editor and ingress layouts in the figures above were routed under the earlier constraints. No unit with clock gates has been routed, and `make gates` needs each unit's routed netlist (its benches were checked on synthesized netlists only, as the layout notes say).
 - The synthesized full netlist has not run a top-level test. `make gates-top` runs it from X in Icarus (every control output known after two resets, the reset marker first on every output, register reads at their reset values), but Verilator had not finished reading the netlist into the top bench after 72 minutes with 3.2 GB. That Icarus check cannot compare the netlist with the RTL, because Icarus does not parse the RTL. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate.
 - The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved. At depth 14 the check fails on an unreachable start (a valid stash entry whose own valid field is 0); two more assumptions pass it but take 474 s, over the 420 s limit. No property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
-- The counter bounds of the specification rest on the header and end op issue waits (38 and 56 cycles) and on the supervision receiver's 160- and 64-cycle waits. `make formal` checks the header wait to depth 50 and the supervision issue wait to depth 68, on the lookup arbiter and the supervision op merge with the ingress op queues modelled (`formal/issue/crs_issue.sby`). The end op wait is undecided within the time of `make formal` and the 160-cycle queue wait is asserted in simulation only (`a_eof_issue`, `a_queue_wait`). The checks assume admission results within 16 cycles of a header op's issue and write-buffer room that returns within 8 cycles, neither of which is proved, and under them an end op can wait 53 of its 56 cycles. No wait is proved unbounded.
-- Node and proxy ages are 16 bits, so a stale entry that its sweep did not remove within 65,536 ticks less the forget time would read as live again. The node and proxy sweeps have no guaranteed read slot. `a_sweep_progress` asserts progress once lookups, walks and relocation moves have left the read port for 32 cycles, and under load the pass length rests on the op rate the ports can make. It was measured, not bounded, with a probe that is not part of the tests (at most 268 cycles in `ring ring_768` and 1,110 cycles in `lookup dense`), against the pass of under 8,192 cycles at line-rate load that the specification's age rule needs. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
+- The counter bounds of the specification rest on the header and end op issue waits (40 and 58 cycles since the issue grant was registered) and on the supervision receiver's 134- and 66-cycle waits. `make formal` checks the header wait to depth 52 and the supervision issue wait to depth 70, on the lookup arbiter and the supervision op merge with the ingress op queues modelled (`formal/issue/crs_issue.sby`). The longest header wait the check finds grows with its depth, so the 40-cycle bound holds only to depth 52. The end op wait is not checked: under the harness's assumptions an end op waits 57 cycles at depth 60, the arbiter before the change failed its 56-cycle bound at step 58 as well, and a run with the bound at 58 to depth 62 did not finish. The 58-cycle bound rests on simulation (`a_eof_issue`), and the harness's assumptions are weaker than the block's environment. The checks assume admission results within 16 cycles of a header op's issue and write-buffer room that returns within 8 cycles, neither of which is proved. No wait is proved unbounded. The bound for a frame to count as queued moved from 48 to 50 cycles after byte 23 with the two cycles of the registered grant.
+- The node and proxy removal bounds of the specification (24,700 and 48,400 cycles after the forget time) are derived by hand in the architecture notes from a row bound of 16 cycles, 5 per removal and 3 per hold cycle, and from the op rate the ports allow. `a_sweep_bound` asserts the row bound in simulation on every bench. `make formal` checks it only to depth 48 (24 clock cycles) on a 2-row table, where a copy without the precedence also passes, so it covers the start of a due row. The derivation counts four removals per row visit, and a stash entry that relocation moves into a slot the visit has just emptied can expire and be a fifth. The count over a pass has not been derived again. `lookup sweep_starve` paces the host at 60-byte frames, so the bound's case of 24-byte host frames is not measured, and `top sweep_stale` removes entries within a few hundred cycles, far inside the bounds. No node-table starvation test exists. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
 - Mutant m37 (policer refill order) is killed only by a checker assertion on the design's own order, while the specification leaves the refill phase free. m02 and m04 stay waived.
 - `top sup_walk_swap` relies on forty holder proxies keeping the walk below a colliding set while four interlink frames pass. It checks that both swaps through the stash happened, not that the first came before the walk reached the set's rows.
 - The supervision round checks loosen under traffic. A round settles only after output A has been idle for 200 cycles, so under constant traffic the sequence tolerances keep widening, and `sup_walk_epoch` runs its rounds 64 ticks apart for that reason. A proxy that changes within 600 cycles and two ticks of a round may or may not be in it, because the model forgets an aged proxy a few hundred cycles after the design does. The model takes round 0's proxy set when the reboot interval ends, so a test cannot predict the counters of proxies learned right after rounds start. Where a round's node frame was dropped, the check cannot tell which of the two rounds lost a proxy and credits either.
 - The reference model decides queue admission exactly only at an output whose `tready` a test holds low, because it does not see frames leave. Elsewhere a near-full queue leaves the outcome open, and only the drop counters are checked against the missing frames. Its admission also assumes that a held output's head frame gives back at most two pages, which the specification does not state. `police_overlap` sends policed frames from all four inputs at once; about a quarter of its checks cannot be called within the specification's windows, and their outcome is taken from the outputs and only counted.
 - Counter reads under traffic are checked against the specification's counter timing bounds, with `TX_FRAMES` and `TX_ERR` counted from the output beats and the queue drops checked at the end of `counters_load`. `NODE_REFUSED` takes the 256-cycle bound of supervision ops for data frames too, because the bench cannot tell them apart. `PRED_MISMATCH`, `SUP_TX` and `SUP_RX` reads are only checked never to fall, `DROP_HELD_ERR` is bounded only in `trunc_counts`, no test that reads counters under traffic sends supervision frames, and interrupt status is bounded in the counter bench only. The counters' 480-cycle merge interval rests on the lookup issuing at most one op every other cycle and on the register read channel's pacing; both are asserted in simulation and not proved. A 32-bit wrap is driven in the counter bench for a byte counter only.
-- The express bound is loose (figures above against 23,284 cycles), so the express latency tests catch only gross starvation or a dropped express frame. `express_priority_all` checks strict priority at every output, except the frame after an output's reset beat, and takes frames outside the model (supervision frames) as normal. Since the queued-by times of 48 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
+- `express_worst` comes within 630 cycles of the express bound on every flow, so one more maximum normal frame ahead of an express frame breaks it, but its seeds 1 and 2 have the same timing (the seed changes payload bytes only), and its margin assumes that the output serves express frames from different inputs in arrival order, which the specification leaves free. The bound's case of a frame sent again after a prediction mismatch, which takes its output twice, is in the specification but no test builds it. The planted wrong frame choice (p01) is stopped first by the checker assertion `a_express_first`, so the test's own bound check failing it was shown in one run by hand without the checker. `express_priority_all` checks strict priority at every output, except the frame after an output's reset beat, and takes frames outside the model (supervision frames) as normal. Since the queued-by times of 50 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
 - An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops frames at its oversubscribed outputs beyond the oversubscription alone; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 83 cycles after a last beat (`egress priority` seed 2), past a MAC's gap. Minimum-size frames are not affected.
 - The model places history entries slot by slot only in `hist_stash_victim`, where relocation settles between frames. Elsewhere it counts a stash overwrite only within a set whose sources share all four rows, so an overflow across several sets is checked against the design only in `history stash_victim` and `hist_stash_victim`. Ties between entries of equal age are left free by the specification and not tested.
 - A seed fixes every value a test and its port models draw, but a test that waits for the design goes on at a cycle the design sets, so time-dependent results (policer refill in `cls_random_police`) can still move with latency; that test keeps one empty policer per round, on a rule with one field. `ring_768` reaches 8 of the stash's 8 entries under its present ring streams, with no overwrite and no margin, and needs up to about 470 s on a loaded machine (each test has 900 s).
 - Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
 - A stale node or proxy entry counts toward the 256 or 512 limit until the sweep removes it, at most one sweep pass later, as the specification states.
-- Repeated code left in the RTL: the lookup's pipeline stages 3 and 4 declare and copy the same register set (`crs_lookup.v`), the rule and policer staging blocks of `crs_csr.v` share their command decode, the node and proxy paths of `crs_lookup_tables.v` have the same shape, and the six fakeram7 models in `rtl/macros/` differ only in widths. The hold checks of gated banks in the classifier checker sample on the falling edge; a small Verilator case points to `$past` of a net from an unpacked-array port, not to the clock gate, as the reason the rising-edge form failed.
+- Repeated code left in the RTL: the node and proxy hashed-table instances and their first-read capture registers in `crs_lookup_tables.v` stay separate, the rule register addresses and the action field mask are declared in both `crs_csr.v` and `crs_csr_staging.v` or `crs_csr_regs.v`, and the six fakeram7 models in `rtl/macros/` differ only in widths. The hold checks of gated banks in the classifier checker sample on the falling edge; a small Verilator case points to `$past` of a net from an unpacked-array port, not to the clock gate, as the reason the rising-edge form failed.
+- About 2% of source populations still overwrite the history stash at 768 sources: 20 of 1,000 structured and 16 of 1,000 random populations in `make placement`, at most 4 overwrites each, none of them a named population. This is a limit of the specification's relocation rule (a stash entry trades places only with an older candidate), because an ideal random hash gives the same rate, so the target of 768 sources with no stash overflow is missed for those populations. A one-step look-ahead relocation (a candidate moves into a free slot of its own, and the stash entry takes the slot it left) removed every overwrite in the study and kept the high-water at 5 or below, but it is not built. `make placement` lists these populations as a known issue and does not fail on them.
+- The specification does not say when a node or proxy stash entry may trade places with a live candidate. The placement study takes the history rule, and the reference model moves node and proxy entries only into free slots; no named population is refused under either.
+- The m50 equivalence proof assumes that equal MACs give equal rows on both sides of its miter. Both sides use the same combinational hash, so the assumption excludes no behaviour, but without it the induction did not finish in 1,500 s with the mix.
+- Every way takes its row from one shared permutation of the MAC, so a set of MACs that share all four rows can be built by running the mix backwards. The tests use this to fill sets on purpose. A source population chosen to collide would fill the stash the same way.
