@@ -646,6 +646,10 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_sweep_due``
      - ``crs_history_checker``
      - the aging sweep has waited 20 cycles for its row, so relocation gives way to it
+   * - ``c_table_sweep_due``
+     - ``crs_hash_table_checker``
+     - a node or proxy sweep is due and has held its row for 4 cycles, so relocation and the walk
+       give way to it
    * - ``c_stash_insert``, ``c_stash_hit``
      - ``crs_history_checker``
      - an op puts a history entry into the stash, and an op finds its entry there
