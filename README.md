@@ -136,6 +136,7 @@ Other figures, with the target that measured each:
 | crossbar layout | routed, 0 DRC violations, setup +1,732.0 ps, hold +23.4 ps, no hold buffer | `make pnr TOP=crs_xbar` |
 | crossbar netlist from X | every control output known from the first cycle after reset, and 89,761 words over 40,000 cycles with a reset in mid-traffic equal to the RTL's | `make gates TOP=crs_xbar` |
 | synthesized full netlist from X | every control output known from the first cycle after each of two resets, the reset marker first on every output, register reads at their reset values, 9,633 beats | `make gates-top` (Icarus step) |
+| synthesized full netlist, flattened by Yosys into the cells' Liberty functions with the clock gates and macros kept as our models, in the top bench without the bound checkers | `top reset_marker 1` and `top line_rate_all 1` pass, with their expected values from the reference model; flattening 328 s and 3.3 GB, Verilator build 1,354 s and 3.6 GB, the tests 11 s and 97 s | `make gates-top` (Verilator step) |
 | history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 13 from any consistent table of 2 ways x 2 rows with a 2-entry stash; stash hit and relocation reached at step 6, insert at step 8, overflow at step 9, an answer after relocation at step 13; 21 to 100 s on 2 cores, with the table hash of this release (95 s in a loaded run) | `make formal` |
 | op issue waits | a header op issues within 40 cycles of byte 23 (bounded, depth 52) and a supervision op within 66 cycles of leaving its queue (bounded, depth 70), on the lookup arbiter and the supervision op merge with the ingress op queues modelled; no op is granted from a request sample it no longer presents | `make formal` |
 | node and proxy sweep row bound | a due row of a 2-row table with the walk and an 8-entry stash is finished within 16 cycles plus 5 per removal and 3 per hold cycle, with ops, table reads and idle slots free in every slot; bounded at depth 48 (24 clock cycles) | `make formal` |
@@ -203,7 +204,7 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - The lookup engine is still the largest unit (unit table above). What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
 - The port contract in `syn/constraints.sdc` now adds up across a unit boundary (inputs at 1,500 ps, outputs settled by 1,500 ps and held to 200 ps, separate minimum and maximum delays, the `rst_n` false path limited to flop data pins). Under it two units fail `make synth TOP=<unit>` at the slow corner: `crs_lookup_tables` by -216.4 ps, from the `now` input through the age compare into the enable of a node stash row clock gate, and `crs_lookup` by -28.9 ps, from `cfg_proxy_forget` into the proxy write buffer (and -16.7 ps from `cfg_node_forget` into the table window). Both need the tick count and the forget times registered inside the tables, which is not done. `rst_n` gates the ready and valid outputs without a flop in five places (ingress `s_tready`, editor `s_ready` and `m_tvalid`, the AXI4-Lite readies, the host input's ready), because no transfer may pass in the first cycle of a reset, so it has its own 1,000 ps input budget. That rests on the top level delivering `rst_n` from a register through buffers only, which is an assumption about the integration and not part of the specification. The unit figures in the table above are from the constraints before the contract, except where the layout notes give them under it.
 - No unit is routed under the new port contract. `make pnr` runs unit by unit, because the full design is too large for a layout here. The egress queue, with its macros placed by hand (`syn/queue_macros.tcl`), got through clock tree synthesis (721 hold buffers) and global routing without overflow (setup +440.6 ps, hold -0.6 ps before the 20 ps repair margin), but its detailed routing was stopped by the out-of-memory killer at 80% of the first pass with 1,735 violations and 12.6 GB. Why the router needs that much memory and leaves that many violations on this unit is not established, and routing congestion is not the cause. The policer layout reached 40% of its first detailed routing pass (4,125 violations, 6.7 GB, setup +208.0 ps and hold +20.1 ps after global routing, 681 hold buffers at clock tree synthesis) and was stopped to leave memory for the test run. The crossbar, editor and ingress layouts in the figures above were routed under the earlier constraints. No unit with clock gates has been routed, and `make gates` needs each unit's routed netlist (its benches were checked on synthesized netlists only, as the layout notes say).
-- The synthesized full netlist has not run a top-level test. `make gates-top` runs it from X in Icarus (every control output known after two resets, the reset marker first on every output, register reads at their reset values), but Verilator had not finished reading the netlist into the top bench after 72 minutes with 3.2 GB. That Icarus check cannot compare the netlist with the RTL, because Icarus does not parse the RTL. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate.
+- The synthesized full netlist that passed its top-level tests (`make gates-top`, below) is that of the RTL before this release's changes (the netlist of `make synth` taken early in the work, 92,861 µm²). The final RTL's full netlist has not been synthesized or run. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate, and the Icarus check from X cannot compare the netlist with the RTL, because Icarus does not parse the RTL.
 - The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved. At depth 14 the check fails on an unreachable start (a valid stash entry whose own valid field is 0); two more assumptions pass it but take 474 s, over the 420 s limit. No property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
 - The counter bounds of the specification rest on the header and end op issue waits (40 and 58 cycles since the issue grant was registered) and on the supervision receiver's 134- and 66-cycle waits. `make formal` checks the header wait to depth 52 and the supervision issue wait to depth 70, on the lookup arbiter and the supervision op merge with the ingress op queues modelled (`formal/issue/crs_issue.sby`). The longest header wait the check finds grows with its depth, so the 40-cycle bound holds only to depth 52. The end op wait is not checked: under the harness's assumptions an end op waits 57 cycles at depth 60, the arbiter before the change failed its 56-cycle bound at step 58 as well, and a run with the bound at 58 to depth 62 did not finish. The 58-cycle bound rests on simulation (`a_eof_issue`), and the harness's assumptions are weaker than the block's environment. The checks assume admission results within 16 cycles of a header op's issue and write-buffer room that returns within 8 cycles, neither of which is proved. No wait is proved unbounded. The bound for a frame to count as queued moved from 48 to 50 cycles after byte 23 with the two cycles of the registered grant.
 - The node and proxy removal bounds of the specification (24,700 and 48,400 cycles after the forget time) are derived by hand in the architecture notes from a row bound of 16 cycles, 5 per removal and 3 per hold cycle, and from the op rate the ports allow. `a_sweep_bound` asserts the row bound in simulation on every bench. `make formal` checks it only to depth 48 (24 clock cycles) on a 2-row table, where a copy without the precedence also passes, so it covers the start of a due row. The derivation counts four removals per row visit, and a stash entry that relocation moves into a slot the visit has just emptied can expire and be a fifth. The count over a pass has not been derived again. `lookup sweep_starve` paces the host at 60-byte frames, so the bound's case of 24-byte host frames is not measured, and `top sweep_stale` removes entries within a few hundred cycles, far inside the bounds. No node-table starvation test exists. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
