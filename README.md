@@ -168,20 +168,30 @@ the stash high-water is distributed as follows with the mix. The parity rows ove
 | random | 0 | 24 | 123 | 189 | 226 | 182 | 122 | 84 | 50 | 16 (26 overwrites, at most 4) | 0 |
 
 Each unit was also synthesized on its own with `make synth TOP=<unit> RTL_LIST=rtl/crs_redbox.f`,
-in the same flow and at the same corner as the full design. The lookup engine contains the history,
-node and proxy tables. A unit run keeps logic that the full design removes across unit boundaries,
-and every ingress, queue and editor is synthesized as port 0, so the units add up to more than the
-full design.
+in the same flow and at the same corner as the full design, under the port contract of
+`syn/constraints.sdc` (inputs at 1,500 ps, outputs settled by 1,500 ps). The lookup engine contains
+the history, node and proxy tables. A unit run keeps logic that the full design removes across unit
+boundaries, and every ingress, queue and editor is synthesized as port 0, so the units add up to more
+than the full design. The only input-to-output paths left are those that `rst_n` gates, each timed
+from its 1,000 ps budget, and every other such path is registered.
 
 | Unit (`TOP=`) | Cells per instance | Instances | Cells in the design | Worst setup slack | Measured by |
 |---|---|---|---|---|---|
-| `crs_ingress` | 20,262 | 4 | 81,048 | +1,365.3 ps | `make synth TOP=crs_ingress` |
-| `crs_lookup` | 146,012 | 1 | 146,012 | +419.6 ps | `make synth TOP=crs_lookup` |
-| `crs_xbar` | 1,911 | 1 | 1,911 | +1,852.0 ps | `make synth TOP=crs_xbar` |
-| `crs_egress_queue` | 10,228 | 4 | 40,912 | +1,015.0 ps | `make synth TOP=crs_egress_queue` |
-| `crs_egress_editor` | 1,443 | 4 | 5,772 | +1,597.7 ps | `make synth TOP=crs_egress_editor` |
-| `crs_csr` | 23,295 | 1 | 23,295 | +1,635.4 ps | `make synth TOP=crs_csr` |
-| full design | | | 296,198 | +1,064.1 ps | `make synth` |
+| `crs_ingress` | 20,262 | 4 | 81,048 | +307.3 ps (`rst_n` to `s_tready`) | `make synth TOP=crs_ingress` |
+| `crs_lookup` | 150,637 | 1 | 150,637 | -28.9 ps, fails (`cfg_proxy_forget` into the proxy write buffer) | `make synth TOP=crs_lookup` |
+| `crs_classifier` | 23,152 | 1 | part of `crs_lookup` | +1,039.0 ps | `make synth TOP=crs_classifier` |
+| `crs_policer` | 17,783 | 1 | part of `crs_lookup` | +438.3 ps | `make synth TOP=crs_policer` |
+| `crs_history` | 49,439 | 1 | part of `crs_lookup` | +94.5 ps | `make synth TOP=crs_history` |
+| `crs_lookup_tables` | 57,086 | 1 | part of `crs_lookup` | -216.4 ps, fails (`now` through the age compare into a stash row gate enable) | `make synth TOP=crs_lookup_tables` |
+| `crs_xbar` | 1,911 | 1 | 1,911 | +1,302.0 ps | `make synth TOP=crs_xbar` |
+| `crs_egress_queue` | 10,228 | 4 | 40,912 | +465.0 ps | `make synth TOP=crs_egress_queue` |
+| `crs_egress_editor` | 1,443 | 4 | 5,772 | +407.2 ps (`rst_n` to `s_ready`) | `make synth TOP=crs_egress_editor` |
+| `crs_csr` | 23,162 | 1 | 23,162 | +285.0 ps (`rst_n` to the AXI4-Lite readies) | `make synth TOP=crs_csr` |
+| full design, RTL and constraints before this release's changes | | | 296,198 | +1,064.1 ps | `make synth` |
+
+The units were run from the branches of this release's changes as they landed, and the history, node
+and proxy tables and the lookup engine from the RTL with the new table hash and sweep. The full
+design has not been synthesized again on the final RTL or under the contract.
 
 The lookup engine holds about half of the design (195,413 cells before its storage was reworked).
 With `make synth TOP=<module> RTL_LIST=rtl/crs_redbox.f`, the classifier (`crs_classifier`) is
