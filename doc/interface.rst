@@ -700,9 +700,11 @@ prediction. When a cut-through frame's tail disagrees with its prediction, the r
 
 * if the frame is longer, its output ends at the predicted length with ``tuser`` set, and when its
   end arrives good the whole frame is sent again afterwards, complete, with the correct LSDU size;
-* if the frame is shorter, its output is padded with zeros to the predicted length and ends with
-  ``tuser`` set. A prediction of 60 bytes covers every frame of 60 bytes or less, which is padded to
-  60 as usual and is no mismatch.
+* if the frame is shorter, its output ends with the frame's own last byte, after zero padding to 60
+  bytes when the frame holds fewer, and that last beat has ``tuser`` set. The output is never padded
+  toward the prediction, so such a frame takes its output for no more bytes than the frame itself
+  (or 60) plus the inserted tag, whose LSDU size still comes from the prediction. A prediction of 60
+  bytes covers every frame of 60 bytes or less, which is padded to 60 as usual and is no mismatch.
 
 A frame that its queue ended at its reserved pages (see `Egress queues`_) is not sent again after
 its cut copy. When the queue ends it at or before the predicted length, it leaves as the queue
@@ -831,12 +833,6 @@ the express queue keeps no more of a frame than the pages reserved for one maxim
 
 wire bytes there. For example, ``MAXF_EXP`` at 60 gives ``q`` = 1 and ``M_i`` = 84 for frames that
 gain no tag, and the reset value of 1,536 gives ``q`` = 25 and ``M_i`` = 1,560 or 1,566.
-
-``M_i`` holds for frames whose predicted length, when they have one, is no longer than the
-``64*q - 4`` bytes that their pages keep. A cut-through frame shorter than its prediction is padded
-to the prediction (see `Egress editing`_), so an express frame whose length field claims more than
-its pages keep takes its prediction plus 24 (and the tag) wire bytes at the output, and the bound
-of the other express flows there does not cover it.
 
 Frames from one ring port or the interlink reach their policer checks no faster than their own wire
 time at line rate, ``L + 24`` byte times for a frame of stream length ``L``. One input therefore
