@@ -108,10 +108,10 @@ module crs_egress_editor #(
   reg  [            2:0] state_next;
   reg  [            1:0] op_reg;
   reg                    vlan_reg;
-  reg                    check_reg;  // cut or pad to the given length
+  reg                    check_reg;  // cut at the predicted length
   reg  [           15:0] seq_reg;
   reg  [ `CRS_LEN_W-1:0] body_len_reg;
-  reg  [ `CRS_LEN_W-1:0] pad_len_reg;
+  reg                    pad_reg;  // padded to the minimum
   reg  [ `CRS_LEN_W-1:0] pos_reg;  // frame bytes sent, inserted tag excluded
   reg  [ `CRS_LEN_W-1:0] pos_next;
   reg  [            1:0] byte_index_reg;
@@ -127,11 +127,11 @@ module crs_egress_editor #(
   wire                   start;
   wire [ `CRS_LEN_W-1:0] start_body_len;
   wire                   start_check;
-  wire [ `CRS_LEN_W-1:0] start_pad_len;
+  wire                   start_pad;
   wire [            1:0] frame_op;
   wire                   frame_check;
   wire [ `CRS_LEN_W-1:0] frame_body_len;
-  wire [ `CRS_LEN_W-1:0] frame_pad_len;
+  wire                   frame_pad;
   wire [ `CRS_LEN_W-1:0] tag_at;
   wire                   tag_due;
   wire [ `CRS_LEN_W-1:0] lsdu_size;
@@ -145,6 +145,7 @@ module crs_egress_editor #(
   wire [ `CRS_LEN_W-1:0] pos_step;
   wire                   cut;
   wire                   short;
+  wire                   ends_early;
 
   // OUTPUT REGISTER
   reg  [            7:0] m_tdata_reg;
@@ -253,13 +254,12 @@ module crs_egress_editor #(
   assign start_body_len = (head_plen < MIN_LEN) ? MIN_LEN : head_plen;
   assign start_check = (head_op == OP_INSERT) && !head_resend;
   // A frame passed from ring to ring keeps its length, because its LSDU size is fixed.
-  assign start_pad_len = (head_op == OP_PASS && RING_EGRESS) ? {`CRS_LEN_W{1'b0}} :
-      start_check ? start_body_len : MIN_LEN;
+  assign start_pad = !((head_op == OP_PASS) && RING_EGRESS);
 
   assign frame_op = start ? head_op : op_reg;
   assign frame_check = start ? start_check : check_reg;
   assign frame_body_len = start ? start_body_len : body_len_reg;
-  assign frame_pad_len = start ? start_pad_len : pad_len_reg;
+  assign frame_pad = start ? start_pad : pad_reg;
 
   // TAG BYTES
   assign tag_at = vlan_reg ? TAG_AT_VLAN : TAG_AT_PLAIN;
@@ -294,10 +294,12 @@ module crs_egress_editor #(
   assign word_end = (byte_index == 2'd3) || words_end;
   assign pos_step = pos_reg + 12'd1;
   assign cut = frame_check && (pos_step == frame_body_len) && !words_end;
-  // A checked frame that the queue ended at its reserved pages leaves as the queue ended it,
-  // without padding to its prediction. It holds at least one page of 60 bytes, so it needs no
-  // padding to the minimum either.
-  assign short = words_end && (pos_step < frame_pad_len) && !(frame_check && head_cut);
+  // A frame shorter than its prediction is padded to 60 bytes at most, never toward the
+  // prediction, so that it takes the output for no longer than its own bytes and the tag.
+  assign short = words_end && frame_pad && (pos_step < MIN_LEN);
+  // A checked frame that the queue ended at its reserved pages keeps at least one page of 60
+  // bytes and is no mismatch.
+  assign ends_early = frame_check && !head_cut && !(pos_step == frame_body_len);
 
   // ENGINE
   assign out_free = !m_tvalid_reg || m_tready;
@@ -358,10 +360,11 @@ module crs_egress_editor #(
             mismatch_next = frame_check && (frame_body_len != MIN_LEN);
             state_next    = ST_PAD;
           end else if (words_end) begin
-            pop        = 1'b1;
-            emit_last  = 1'b1;
-            emit_user  = head_err;
-            state_next = ST_IDLE;
+            pop           = 1'b1;
+            emit_last     = 1'b1;
+            emit_user     = head_err || ends_early;
+            emit_mismatch = ends_early;
+            state_next    = ST_IDLE;
           end else begin
             pop             = word_end;
             byte_index_next = word_end ? 2'd0 : byte_index + 2'd1;
@@ -378,7 +381,7 @@ module crs_egress_editor #(
         end else if (out_free) begin
           emit     = 1'b1;
           pos_next = pos_step;
-          if (pos_step >= pad_len_reg) begin
+          if (pos_step >= MIN_LEN) begin
             emit_last     = 1'b1;
             emit_user     = err_reg || mismatch_reg;
             emit_mismatch = mismatch_reg;
@@ -414,7 +417,7 @@ module crs_egress_editor #(
       op_reg         <= OP_PASS;
       vlan_reg       <= 1'b0;
       check_reg      <= 1'b0;
-      pad_len_reg    <= {`CRS_LEN_W{1'b0}};
+      pad_reg        <= 1'b0;
       pos_reg        <= {`CRS_LEN_W{1'b0}};
       byte_index_reg <= 2'd0;
       tag_index_reg  <= 3'd0;
@@ -428,10 +431,10 @@ module crs_egress_editor #(
       err_reg        <= err_next;
       mismatch_reg   <= mismatch_next;
       if (start && out_free) begin
-        op_reg      <= frame_op;
-        vlan_reg    <= head_vlan;
-        check_reg   <= frame_check;
-        pad_len_reg <= frame_pad_len;
+        op_reg    <= frame_op;
+        vlan_reg  <= head_vlan;
+        check_reg <= frame_check;
+        pad_reg   <= frame_pad;
       end
     end
   end
