@@ -2057,9 +2057,10 @@ module crs_ref_model;
             admission_either_items(port, out_port, first_item);
             continue;
           end else begin
-            out = padded;
-            while (out.size() < flight[port].predicted) out.push_back(8'h00);
-            out = insert_tag(out, flight[port].vlan, out_port, flight[port].seq,
+            // A frame shorter than its prediction ends at its own last byte (or at 60) and is
+            // never padded toward the prediction. Its tag left before the tail and keeps the
+            // predicted LSDU size.
+            out = insert_tag(padded, flight[port].vlan, out_port, flight[port].seq,
                              flight[port].predicted);
             add_item(out_port, port, out, 1, 0, 0);
             error = 1;
