@@ -140,10 +140,10 @@ Other figures, with the target that measured each:
 | the same with the sources in twelve blocks of 64 sequential MACs, and with random MACs | no frame delivered or forwarded twice, no stash overwrite, every source held once; stash high-water 4 of 8 (blocks) and 5 of 8 (random) | `make test` (`ring_768_grid`, `ring_768_random`) |
 | 768 sources learned at the top from each named population (below), 256 into the node table and 512 into the proxy table | every history slot equal to the reference model's placement, stash high-water equal to the model's, no `STASH_OVF`, no `PROXY_REFUSED`, `NODE_REFUSED` only past the 256-entry limit | `make test` (`fill_*`) |
 | time from reset to `tready` and `STATUS.init_done` | 258 and 261 cycles | `make test` (`reset_sources_active`) |
-| full design synthesis, ASAP7 slow corner, 3.0 ns | 302,121 cells, 93,661.7 µm² with 49 fakeram7 macros and 151 clock gates, worst setup slack +146.9 ps (`rst_n` to `s_inter_tready`) and +514.9 ps into a flop (ring B `tvalid` into the ingress's end records), worst hold slack with ideal clocks -108.1 ps (output flops to the output ports, which must hold to 200 ps), left to the clock tree and hold repair of layout | `make synth` |
-| the same netlist at the fast corner, ideal clocks | worst hold slack -154.8 ps to an output (`irq`) and -51.9 ps into a flop or macro (queue 3 into its page-link macro, which has a 50 ps hold time), left to layout as above; from `rst_n` +181.8 ps of hold into a flop, and +963.4 ps of setup at the slow corner | OpenSTA on the netlist of `make synth` |
-| editor layout | 1,933 cells with 475 hold buffers, every net routed, 0 DRC violations, setup +223.2 ps (WC) and +373.5 ps (BC), hold +71.3 ps (WC) and +6.6 ps (BC) | `make pnr TOP=crs_egress_editor` |
-| editor netlist from X, routed | every control output known from the first cycle after reset, and 75,344 beats from 400 frames equal to the RTL's | `make gates TOP=crs_egress_editor` |
+| full design synthesis, ASAP7 slow corner, 3.0 ns | 300,175 cells, 93,402.3 µm² with 49 fakeram7 macros and 151 clock gates, worst setup slack +206.0 ps (`rst_n` to `s_inter_tready`) and +595.7 ps into a flop (ring A `tvalid` into the ingress's end records), worst hold slack with ideal clocks -108.1 ps (output flops to the output ports, which must hold to 200 ps) and -2.2 ps into a macro (queue 0 into its frame-link macro), left to the clock tree and hold repair of layout | `make synth` |
+| the same netlist at the fast corner, ideal clocks | worst hold slack -154.8 ps to an output (`irq`) and -51.9 ps into a flop or macro (queue 0 into its frame-link macro, which has a 50 ps hold time), left to layout as above; from `rst_n` +181.9 ps of hold into a flop, and +1,048.8 ps of setup at the slow corner | OpenSTA on the netlist of `make synth` with the BC libraries |
+| editor layout | 1,781 cells with 492 hold buffers, every net routed, 0 DRC violations, setup +205.2 ps (WC) and +365.4 ps (BC), hold +88.0 ps (WC) and +11.2 ps (BC), 2.0 GB and 11 minutes with 4 threads | `make pnr TOP=crs_egress_editor` |
+| editor netlist from X, routed | every control output known from the first cycle after reset, and 74,967 beats from 400 frames equal to the RTL's | `make gates TOP=crs_egress_editor` |
 | egress queue layout | 16,550 cells with 6,484 hold buffers, every net routed, 0 DRC violations, setup +198.4 ps (WC) and +916.4 ps (BC), hold +106.9 ps (WC) and +2.7 ps (BC), 8.4 GB and 33 minutes with 4 threads | `make pnr TOP=crs_egress_queue` |
 | egress queue netlist from X, routed | every control output known from the first cycle after reset, and 11,001 words from 375 frames (258 admitted, 117 refused, 8 sent again) equal to the RTL's | `make gates TOP=crs_egress_queue` |
 | ingress layout | 33,424 cells with 13,674 hold buffers, every net routed, 0 DRC violations, setup +312.4 ps (WC) and +414.7 ps (BC), hold +99.2 ps (WC) and +9.7 ps (BC), 9.8 GB and 45 minutes with 4 threads | `make pnr TOP=crs_ingress` |
@@ -201,13 +201,13 @@ from its 1,000 ps budget, and every other such path is registered.
 | `crs_lookup_tables` | 57,086 | 1 | part of `crs_lookup` | -216.4 ps, fails (`now` through the age compare into a stash row gate enable) | `make synth TOP=crs_lookup_tables` |
 | `crs_xbar` | 1,911 | 1 | 1,911 | +1,302.0 ps | `make synth TOP=crs_xbar` |
 | `crs_egress_queue` | 10,433 | 4 | 41,732 | +431.1 ps (`in_src` into the page reservation) | `make synth TOP=crs_egress_queue` |
-| `crs_egress_editor` | 1,431 | 4 | 5,724 | +404.8 ps (`rst_n` to `s_ready`) | `make synth TOP=crs_egress_editor` |
+| `crs_egress_editor` | 1,250 | 4 | 5,000 | +395.9 ps (`rst_n` to `s_ready`) | `make synth TOP=crs_egress_editor` |
 | `crs_csr` | 23,162 | 1 | 23,162 | +285.0 ps (`rst_n` to the AXI4-Lite readies) | `make synth TOP=crs_csr` |
-| full design | | | 302,121 | +146.9 ps (`rst_n` to `s_inter_tready`) | `make synth` |
+| full design | | | 300,175 | +206.0 ps (`rst_n` to `s_inter_tready`) | `make synth` |
 
 The ingress, queue and editor rows are from the final RTL with `rst_n` timed into every flop. In
 those three runs the worst path from `rst_n` into a flop has +1,350.7 ps of setup slack (ingress) at
-the slow corner, and +174.3 ps of hold slack (queue) at the fast corner with ideal clocks, when the
+the slow corner, and +168.5 ps of hold slack (editor) at the fast corner with ideal clocks, when the
 same netlists are timed by OpenSTA at each corner. The other rows were run from the branches of this
 release's changes as they landed, and the history, node and proxy tables and the lookup engine from
 the RTL with the new table hash and sweep. They were measured while `rst_n` still had a false path
@@ -233,7 +233,7 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - Interlink frames of an unknown length toward the ring, and every host frame, are held until complete and miss the 96-cycle target by design (figures above).
 - The lookup engine is still the largest unit (unit table above). What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
 - The port contract in `syn/constraints.sdc` adds up across a unit boundary (inputs at 1,500 ps, outputs settled by 1,500 ps and held to 200 ps, separate minimum and maximum delays) and has no timing exception. Under it two units fail `make synth TOP=<unit>` at the slow corner: `crs_lookup_tables` by -216.4 ps, from the `now` input through the age compare into the enable of a node stash row clock gate, and `crs_lookup` by -28.9 ps, from `cfg_proxy_forget` into the proxy write buffer (and -16.7 ps from `cfg_node_forget` into the table window). Both need the tick count and the forget times registered inside the tables, which is not done. `rst_n` is timed from its own 1,000 ps input budget (200 ps minimum) into every flop and into the ready and valid outputs that it gates without a flop in five places (ingress `s_tready`, editor `s_ready` and `m_tvalid`, the AXI4-Lite readies, the host input's ready), because no transfer may pass in the first cycle of a reset. That rests on the top level delivering `rst_n` from a register through buffers only, which is an assumption about the integration and not part of the specification. Both failing figures, and every row of the unit table other than the ingress, queue and editor, were measured while `rst_n` had a false path to every flop data pin, and have not been run again.
-- `make pnr` runs unit by unit, because the full design is too large for a layout here. Under the present constraints the editor, the egress queue and the ingress are routed and met setup and hold at WC and BC on the final RTL, and their routed netlists passed `make gates` (figures above). Their hold repair takes many buffers. The 20 ps margin puts one behind nearly every enable flop, whose feedback path has about 3 ps of hold slack at BC against the 50 ps clock uncertainty, and a small unit must hold its outputs to 200 ps on a clock tree of about 60 ps, so `syn/hold_repair.tcl` lifts the resizer's limit of 20% of the instances. The final extraction gives the nets of the sparse queue layout half to two thirds of the capacitance that the repair estimated, and its flops clocked up to 38 ps earlier at BC than the repair assumed, which cost its outputs and its paths into the macros that much hold slack. The queue and the ingress therefore repair to 45 ps past zero, and hold buffers are 6,484 of the queue's 16,550 cells and 13,674 of the ingress's 33,424. The queue ended with +2.7 ps of hold at BC and the ingress with +9.7 ps, having lost 35 ps between the repair after global routing and the final extraction, so little margin is left. The crossbar layout in the figures above was routed under the constraints before the port contract and has not been run again, and the policer layout (stopped at 40% of its first detailed routing pass with 4,125 violations and 6.7 GB) has not been tried again. No unit with clock gates has been routed, and `make gates` needs each unit's routed netlist. The new gate benches passed on synthesized netlists (`GATE_NETLIST=`) with no mismatch for the history and the node and proxy tables on the final RTL, and for the register block, classifier and policers on the RTL before their read-back was registered; the lookup engine's bench has run only with its RTL in place of a netlist.
+- `make pnr` runs unit by unit, because the full design is too large for a layout here. Under the present constraints the editor, the egress queue and the ingress are routed and met setup and hold at WC and BC on the final RTL, and their routed netlists passed `make gates` (figures above). Their hold repair takes many buffers. The 20 ps margin puts one behind nearly every enable flop, whose feedback path has about 3 ps of hold slack at BC against the 50 ps clock uncertainty, and a small unit must hold its outputs to 200 ps on a clock tree of about 60 ps, so `syn/hold_repair.tcl` lifts the resizer's limit of 20% of the instances. The final extraction gives the nets of the sparse queue layout half to two thirds of the capacitance that the repair estimated, and its flops clocked up to 38 ps earlier at BC than the repair assumed, which cost its outputs and its paths into the macros that much hold slack. The queue and the ingress therefore repair to 45 ps past zero, and hold buffers are 6,484 of the queue's 16,550 cells and 13,674 of the ingress's 33,424. The editor keeps the 20 ps margin, with 492 hold buffers in 1,781 cells. The queue ended with +2.7 ps of hold at BC and the ingress with +9.7 ps, having lost 35 ps between the repair after global routing and the final extraction, and the editor with +11.2 ps, so little margin is left. The editor layout is a new run with the same settings on the RTL that ends a cut-through frame shorter than its prediction at its own last byte. The queue and ingress layouts were not run again, because their RTL has not changed since. The crossbar layout in the figures above was routed under the constraints before the port contract and has not been run again, and the policer layout (stopped at 40% of its first detailed routing pass with 4,125 violations and 6.7 GB) has not been tried again. No unit with clock gates has been routed, and `make gates` needs each unit's routed netlist. The new gate benches passed on synthesized netlists (`GATE_NETLIST=`) with no mismatch for the history and the node and proxy tables on the final RTL, and for the register block, classifier and policers on the RTL before their read-back was registered; the lookup engine's bench has run only with its RTL in place of a netlist. Of the full design, only `make synth` and its timing at the fast corner were run again after that editor change, and `make gates-top` was not.
 - The synthesized full netlist that passed its top-level tests (`make gates-top`, below) is that of the RTL before this release's changes (the netlist of `make synth` taken early in the work, 92,861 µm²). The final RTL's full netlist has been synthesized (302,121 cells, above) but not run. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate, and the Icarus check from X cannot compare the netlist with the RTL, because Icarus does not parse the RTL.
 - The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved. At depth 14 the check fails on an unreachable start (a valid stash entry whose own valid field is 0); two more assumptions pass it but take 474 s, over the 420 s limit. No property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
 - The counter bounds of the specification rest on the header and end op issue waits (40 and 58 cycles since the issue grant was registered) and on the supervision receiver's 134- and 66-cycle waits. `make formal` checks the header wait to depth 52 and the supervision issue wait to depth 70, on the lookup arbiter and the supervision op merge with the ingress op queues modelled (`formal/issue/crs_issue.sby`). The longest header wait the check finds grows with its depth, so the 40-cycle bound holds only to depth 52. The end op wait is not checked: under the harness's assumptions an end op waits 57 cycles at depth 60, the arbiter before the change failed its 56-cycle bound at step 58 as well, and a run with the bound at 58 to depth 62 did not finish. The 58-cycle bound rests on simulation (`a_eof_issue`), and the harness's assumptions are weaker than the block's environment. The checks assume admission results within 16 cycles of a header op's issue and write-buffer room that returns within 8 cycles, neither of which is proved. No wait is proved unbounded. The bound for a frame to count as queued moved from 48 to 50 cycles after byte 23 with the two cycles of the registered grant.
