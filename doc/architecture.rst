@@ -541,14 +541,24 @@ or pending descriptor write, one read outstanding at a time, into a four-word FI
 editor. A cut-through interlink frame whose tail turns out longer than its prediction keeps its
 pages after the first pass and is sent again at once, complete, with ``CRS_QW_RESEND`` set.
 
+The editor compares every frame that gains a tag, other than a resend, with the length in its
+descriptor, which is the prediction for a cut-through frame and the stored length for a held one. A
+longer frame is cut at that length with ``tuser`` set and the ``PRED_MISMATCH`` event, and its
+complete copy follows as above when its end arrives good. A shorter frame ends with its own last
+byte, or with the last zero of its padding when it holds fewer than 60 bytes, and that beat carries
+``tuser`` and the same event. A frame of 60 bytes or less against a prediction of 60 is no mismatch.
+The tag keeps the LSDU size of the prediction, but we never pad toward it, because the queue keeps
+only one class maximum of pages for the frame and the express bound counts no more than that at the
+output.
+
 A frame longer than its class maximum is ended with an error on the last word of its reserved
 pages. The writer marks that word (``CRS_BW_CUT`` in the buffer, ``CRS_QW_CUT`` toward the editor),
 because the editor could not otherwise tell such a frame from one whose tail fell short of its
 prediction. The editor ends a marked frame where the queue ended it, with ``tuser`` set and no
-``PRED_MISMATCH``, whatever its edit and class. It is not padded to its prediction, and only the
-interlink and host outputs pad it to 60 bytes after a tag is removed. A prediction that ends
-inside the kept bytes still cuts the frame there as a mismatch. The error keeps a marked frame
-from being sent again, and a marked held frame is dropped like any held frame with an error.
+``PRED_MISMATCH``, whatever its edit and class. It is padded only at the interlink and host outputs,
+to 60 bytes after a tag is removed. A prediction that ends inside the kept bytes still cuts the
+frame there as a mismatch. The error keeps a marked frame from being sent again, and a marked held
+frame is dropped like any held frame with an error.
 
 Free pages are a 256-bit map beside a free head register. An admission or an alloc takes the free
 head, and in the same cycle the lowest page in the map replaces it, found by a search over 16 groups

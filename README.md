@@ -253,6 +253,5 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - About 2% of source populations still overwrite the history stash at 768 sources: 20 of 1,000 structured and 16 of 1,000 random populations in `make placement`, at most 4 overwrites each, none of them a named population. This is a limit of the specification's relocation rule (a stash entry trades places only with an older candidate), because an ideal random hash gives the same rate, so the target of 768 sources with no stash overflow is missed for those populations. A one-step look-ahead relocation (a candidate moves into a free slot of its own, and the stash entry takes the slot it left) removed every overwrite in the study and kept the high-water at 5 or below, but it is not built. `make placement` lists these populations as a known issue and does not fail on them.
 - The m50 equivalence proof assumes that equal MACs give equal rows on both sides of its miter. Both sides use the same combinational hash, so the assumption excludes no behaviour, but without it the induction did not finish in 1,500 s with the mix.
 - Every way takes its row from one shared permutation of the MAC, so a set of MACs that share all four rows can be built by running the mix backwards. The tests use this to fill sets on purpose. A source population chosen to collide would fill the stash the same way.
-- A cut-through frame shorter than its prediction is padded to the prediction whatever its class maximum, so an express frame whose length field claims more than its reserved pages keep takes more of its output than the express bound's `M_i` allows (an express 60-byte frame predicted at 1,500 with `MAXF_EXP` at 60 leaves as 1,506 bytes where `M_i` is 90), and the bound of the other express flows at that output does not cover it. Work of one frame in the specification states the limit. Padding no further than the kept bytes would mend it, and is not built.
 - The ingress word wait of 73 cycles and the first-word wait of 47 cycles after byte 23 (`a_word_wait`, `a_first_word_wait`) are derived for a frame alone or behind frames decided early. Each output takes exactly the host's word rate, so back-to-back host frames behind a header op that waited the asserted 40 cycles keep that lag, and a first word can then leave 50 to 53 cycles after byte 23. For 24-byte host frames the same lag delays the end op, which waits for the admission results, so the 40-, 47- and 58-cycle issue bounds rest on each other without a closed derivation. Simulation has not reached the case: the longest waits seen on the host input are 6 cycles for a header op, 23 for an end op and 35 for a word (24-byte frames back to back beside line-rate traffic and table reads, in a directed run).
 - The host input holds `tready` low for up to three cycles just after the first byte of a host frame behind frames whose lengths are not whole words, so that its words never outrun the crossbar. `top sup_host_back_to_back` uses `TICK` 20 and host frames to the interlink only, because the testbench's round model mispredicts rounds that wait for host frame boundaries; `top host_sup_wait` runs the case with `TICK` 10 and frames to A, B and the interlink, with its round start times and counts unchecked for that reason.
