@@ -234,7 +234,7 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - The lookup engine is still the largest unit (unit table above). What remains in the classifier and policers is the ternary compare, the AND-OR reads (rule read-back, and the policer refill, debit and read-back) and the level banks' three-source select. A policer load cannot use the refill read, because the specification answers a load three cycles after acceptance. The history stash rows keep a load enable per flop: clock gates would cut `make synth TOP=crs_history` from 48,510 to 43,646 cells, but the history proof then needs `multiclock on`, and its bounded check no longer finishes within 420 s. The node and proxy tables keep their write buffers with the bypass merge, their stashes with age checks, and 988 read hold flops in the RAM wrapper.
 - The port contract in `syn/constraints.sdc` adds up across a unit boundary (inputs at 1,500 ps, outputs settled by 1,500 ps and held to 200 ps, separate minimum and maximum delays) and has no timing exception. Under it two units fail `make synth TOP=<unit>` at the slow corner: `crs_lookup_tables` by -216.4 ps, from the `now` input through the age compare into the enable of a node stash row clock gate, and `crs_lookup` by -28.9 ps, from `cfg_proxy_forget` into the proxy write buffer (and -16.7 ps from `cfg_node_forget` into the table window). Both need the tick count and the forget times registered inside the tables, which is not done. `rst_n` is timed from its own 1,000 ps input budget (200 ps minimum) into every flop and into the ready and valid outputs that it gates without a flop in five places (ingress `s_tready`, editor `s_ready` and `m_tvalid`, the AXI4-Lite readies, the host input's ready), because no transfer may pass in the first cycle of a reset. That rests on the top level delivering `rst_n` from a register through buffers only, which is an assumption about the integration and not part of the specification. Both failing figures, and every row of the unit table other than the ingress, queue and editor, were measured while `rst_n` had a false path to every flop data pin, and have not been run again.
 - `make pnr` runs unit by unit, because the full design is too large for a layout here. Under the present constraints the editor, the egress queue and the ingress are routed and met setup and hold at WC and BC on the final RTL, and their routed netlists passed `make gates` (figures above). Their hold repair takes many buffers. The 20 ps margin puts one behind nearly every enable flop, whose feedback path has about 3 ps of hold slack at BC against the 50 ps clock uncertainty, and a small unit must hold its outputs to 200 ps on a clock tree of about 60 ps, so `syn/hold_repair.tcl` lifts the resizer's limit of 20% of the instances. The final extraction gives the nets of the sparse queue layout half to two thirds of the capacitance that the repair estimated, and its flops clocked up to 38 ps earlier at BC than the repair assumed, which cost its outputs and its paths into the macros that much hold slack. The queue and the ingress therefore repair to 45 ps past zero, and hold buffers are 6,484 of the queue's 16,550 cells and 13,674 of the ingress's 33,424. The editor keeps the 20 ps margin, with 492 hold buffers in 1,781 cells. The queue ended with +2.7 ps of hold at BC and the ingress with +9.7 ps, having lost 35 ps between the repair after global routing and the final extraction, and the editor with +11.2 ps, so little margin is left. The editor layout is a new run with the same settings on the RTL that ends a cut-through frame shorter than its prediction at its own last byte. The queue and ingress layouts were not run again, because their RTL has not changed since. The crossbar layout in the figures above was routed under the constraints before the port contract and has not been run again, and the policer layout (stopped at 40% of its first detailed routing pass with 4,125 violations and 6.7 GB) has not been tried again. No unit with clock gates has been routed, and `make gates` needs each unit's routed netlist. The new gate benches passed on synthesized netlists (`GATE_NETLIST=`) with no mismatch for the history and the node and proxy tables on the final RTL, and for the register block, classifier and policers on the RTL before their read-back was registered; the lookup engine's bench has run only with its RTL in place of a netlist. Of the full design, only `make synth` and its timing at the fast corner were run again after that editor change, and `make gates-top` was not.
-- The synthesized full netlist that passed its top-level tests (`make gates-top`, below) is that of the RTL before this release's changes (the netlist of `make synth` taken early in the work, 92,861 µm²). The final RTL's full netlist has been synthesized (302,121 cells, above) but not run. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate, and the Icarus check from X cannot compare the netlist with the RTL, because Icarus does not parse the RTL.
+- The synthesized full netlist that passed its top-level tests (`make gates-top`, below) is that of the RTL before this release's changes (the netlist of `make synth` taken early in the work, 92,861 µm²). The final RTL's full netlist has been synthesized (300,175 cells, above) but not run. Gate-level runs use zero-delay cell models, so nothing checks races through a clock gate, and the Icarus check from X cannot compare the netlist with the RTL, because Icarus does not parse the RTL.
 - The history proof is bounded at depth 13 and starts from any consistent small table, not from reset, with six fixed MACs, sequences within 8 of the watched one and no table reads. The rules for that starting state are written by hand and not proved. At depth 14 the check fails on an unreachable start (a valid stash entry whose own valid field is 0); two more assumptions pass it but take 474 s, over the 420 s limit. No property is proved unbounded, because abc pdr did not converge in five minutes. The sweep's pass bound (61,440 cycles) is derived for ring ports at line rate without table reads, and its 12-cycle wait is asserted in simulation only (`a_sweep_bound`).
 - The counter bounds of the specification rest on the header and end op issue waits (40 and 58 cycles since the issue grant was registered) and on the supervision receiver's 134- and 66-cycle waits. `make formal` checks the header wait to depth 52 and the supervision issue wait to depth 70, on the lookup arbiter and the supervision op merge with the ingress op queues modelled (`formal/issue/crs_issue.sby`). The longest header wait the check finds grows with its depth, so the 40-cycle bound holds only to depth 52. The end op wait is not checked: under the harness's assumptions an end op waits 57 cycles at depth 60, the arbiter before the change failed its 56-cycle bound at step 58 as well, and a run with the bound at 58 to depth 62 did not finish. The 58-cycle bound rests on simulation (`a_eof_issue`), and the harness's assumptions are weaker than the block's environment. The checks assume admission results within 16 cycles of a header op's issue and write-buffer room that returns within 8 cycles, neither of which is proved. No wait is proved unbounded. The bound for a frame to count as queued moved from 48 to 50 cycles after byte 23 with the two cycles of the registered grant.
 - The node and proxy removal bounds of the specification (24,700 and 48,400 cycles after the forget time) are derived by hand in the architecture notes from a row bound of 16 cycles, 5 per removal and 3 per hold cycle, and from the op rate the ports allow. `a_sweep_bound` asserts the row bound in simulation on every bench. `make formal` checks it only to depth 48 (24 clock cycles) on a 2-row table, where a copy without the precedence also passes, so it covers the start of a due row. The derivation counts four removals per row visit, and a stash entry that relocation moves into a slot the visit has just emptied can expire and be a fifth. The count over a pass has not been derived again. `lookup sweep_starve` paces the host at 60-byte frames, so the bound's case of 24-byte host frames is not measured, and `top sweep_stale` removes entries within a few hundred cycles, far inside the bounds. No node-table starvation test exists. For the history, a tick between two ops a few cycles apart cannot be placed from the ports, so the forget time of 1 in that window is tested only in the history bench (`history forget_flight`).
