@@ -698,6 +698,10 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_marked_end``
      - ``crs_egress_editor_checker``
      - the editor sends the last beat of a frame marked as ended at its reserved pages
+   * - ``c_short_own_end``, ``c_short_padded``
+     - ``crs_egress_editor_checker``
+     - a frame that gains a tag ends short of its prediction, at its own last byte of 60 or more,
+       and after padding to 60 bytes
    * - ``c_stash_insert``, ``c_stash_hit``
      - ``crs_history_checker``
      - an op puts a history entry into the stash, and an op finds its entry there

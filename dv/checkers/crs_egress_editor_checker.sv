@@ -35,6 +35,8 @@ module crs_egress_editor_checker #(
   localparam logic [1:0] OP_PASS = 2'd0;
   localparam logic [1:0] OP_INSERT = 2'd1;
   localparam logic [2:0] ST_DATA = 3'd2;
+  localparam int MIN_BYTES = int'(`CRS_MIN_FRAME_BYTES);
+  localparam int TAG_BYTES = 6;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -142,6 +144,100 @@ module crs_egress_editor_checker #(
 
   c_marked_end :
   cover property (marked_end && emit_last);
+
+  // FRAME LENGTHS
+  // The next frame's first word is taken only after the last beat of this one, so one set of
+  // counts covers the input and the output side of the frame being sent.
+  logic       in_take;
+  logic       out_beat;
+  logic       out_last;
+  int         word_bytes;
+  int         in_bytes_q;
+  int         out_bytes_q;
+  int         predicted_q;  // at least 60, as the editor reads it
+  logic       insert_q;
+  logic       check_q;  // gains a tag and is no resend
+  logic       ended_q;  // last word taken
+  logic       err_q;
+  logic       cut_q;  // ended by the queue
+  logic [7:0] last_byte_q;
+  int         own_bytes;  // the frame, padded to 60
+  int         allowed_bytes;
+  logic       ends_short;
+  logic       mismatch_due;
+  logic       mismatch_due_q;
+
+  assign in_take = s_valid && s_ready;
+  assign out_beat = m_tvalid && m_tready && reset_beat_seen_q;
+  assign out_last = out_beat && m_tlast;
+  assign word_bytes = s_data[`CRS_XW_LAST] ? int'(s_data[`CRS_XW_COUNT]) + 1 : 4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_bytes_q     <= 0;
+      out_bytes_q    <= 0;
+      predicted_q    <= 0;
+      insert_q       <= 1'b0;
+      check_q        <= 1'b0;
+      ended_q        <= 1'b0;
+      err_q          <= 1'b0;
+      cut_q          <= 1'b0;
+      last_byte_q    <= 8'd0;
+      mismatch_due_q <= 1'b0;
+    end else begin
+      if (in_take) begin
+        in_bytes_q  <= (s_data[`CRS_XW_FIRST] ? 0 : in_bytes_q) + word_bytes;
+        ended_q     <= s_data[`CRS_XW_LAST];
+        err_q       <= s_data[`CRS_XW_ERR];
+        cut_q       <= s_data[`CRS_QW_CUT];
+        last_byte_q <= 8'(s_data[`CRS_XW_DATA] >> (8 * (3 - int'(s_data[`CRS_XW_COUNT]))));
+      end
+      if (in_take && s_data[`CRS_XW_FIRST]) begin
+        predicted_q <= (int'(s_data[`CRS_XW_PLEN]) < MIN_BYTES) ?
+            MIN_BYTES : int'(s_data[`CRS_XW_PLEN]);
+        insert_q <= first_op == OP_INSERT;
+        check_q <= (first_op == OP_INSERT) && !s_data[`CRS_QW_RESEND];
+      end
+      if (out_beat) begin
+        out_bytes_q <= m_tlast ? 0 : out_bytes_q + 1;
+      end
+      mismatch_due_q <= out_last && mismatch_due;
+    end
+  end
+
+  assign own_bytes = (in_bytes_q < MIN_BYTES) ? MIN_BYTES : in_bytes_q;
+  assign allowed_bytes = own_bytes + (insert_q ? TAG_BYTES : 0);
+  assign ends_short = check_q && ended_q && !cut_q && (own_bytes < predicted_q);
+  // A checked frame still open at its last beat was cut at its prediction. A frame that the queue
+  // ended is a mismatch only when the prediction falls inside what the queue kept.
+  assign mismatch_due = check_q &&
+      (!ended_q || (cut_q ? own_bytes > predicted_q : own_bytes != predicted_q));
+
+  // No frame grows past its own bytes, padded to 60, and an inserted tag.
+  a_no_padding_past_frame :
+  assert property (out_beat |-> out_bytes_q + 1 <= allowed_bytes);
+
+  // A checked frame shorter than its prediction ends at its own last byte, or after padding to
+  // 60 bytes, with tuser set.
+  a_short_ends_at_own_byte :
+  assert property (out_beat && ends_short && (out_bytes_q + 1 == own_bytes + TAG_BYTES) |->
+                   m_tlast && m_tuser &&
+                   m_tdata == ((in_bytes_q < MIN_BYTES) ? 8'd0 : last_byte_q));
+
+  a_short_not_cut :
+  assert property (out_last && ends_short |-> out_bytes_q + 1 == own_bytes + TAG_BYTES);
+
+  a_mismatch_when_due :
+  assert property (last_beat_q |-> ev[2] == mismatch_due_q);
+
+  a_user_when_due :
+  assert property (out_last |-> m_tuser == (mismatch_due || (ended_q && err_q)));
+
+  c_short_own_end :
+  cover property (out_last && ends_short && in_bytes_q >= MIN_BYTES);
+
+  c_short_padded :
+  cover property (out_last && ends_short && in_bytes_q < MIN_BYTES);
 
   // EVENTS
   a_frames_on_last_beat :
