@@ -107,7 +107,11 @@ Features and their tests
        last kept byte leave unpadded and count no ``PRED_MISMATCH``)
    * - egress editing and prediction (Egress editing)
      - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``,
-       ``top maxf_cut_normal``, ``top maxf_cut_past_prediction``
+       ``top maxf_cut_normal``, ``top maxf_cut_past_prediction``, ``egress short_pred``
+       (interlink frames of both classes, plain and VLAN-tagged, that end short of their
+       prediction leave ring output A at their own length, or padded to 60 bytes, plus the tag,
+       with ``tuser`` set and ``PRED_MISMATCH`` counted, also with ``MAXF_EXP`` at 60 and a
+       prediction of 1,500)
    * - errors (Errors, Truncation)
      - ``top errors``, ``top oversize_class``, ``top trunc_counts``
    * - supervision rounds, frames and host injection (Supervision, Host frames)

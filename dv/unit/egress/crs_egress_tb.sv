@@ -132,6 +132,7 @@ module crs_egress_tb;
     bit           hold;             // HOLD bit of the first word
     int           plen;             // predicted length, zero when unknown
     bit           tag;              // carries an HSR tag on ingress
+    bit           vlan;
     bit           error;
     bit           fast;             // a word in every slot rather than at line rate
     byte unsigned data[$];
@@ -164,6 +165,8 @@ module crs_egress_tb;
   int mismatches_expected;
   int errors_seen;
   int errors_expected;
+  int mismatch_index = -1;  // frame whose mismatch event is due in the next cycle
+  longint mismatch_cycle;
   bit done_sending;
 
   function automatic void fail(string text);
@@ -208,6 +211,7 @@ module crs_egress_tb;
       word[`CRS_XW_SEQ] = 16'(frames[index].id);
       word[`CRS_XW_PLEN] = `CRS_LEN_W'(frames[index].plen);
       word[`CRS_XW_TAGGED] = frames[index].tag;
+      word[`CRS_XW_VLAN] = frames[index].vlan;
     end
     return word;
   endfunction
@@ -260,6 +264,11 @@ module crs_egress_tb;
     end
     if (rst_n && editor_ev[1]) errors_seen++;
     if (rst_n && editor_ev[2]) mismatches_seen++;
+    if (rst_n && mismatch_index >= 0 && cycle == mismatch_cycle + 1) begin
+      if (editor_ev[2] != frames[mismatch_index].expect_mismatch)
+        fail($sformatf("frame %0d mismatch event %0d", mismatch_index, editor_ev[2]));
+      mismatch_index = -1;
+    end
   end
 
   // SINK
@@ -364,6 +373,8 @@ module crs_egress_tb;
            ));
     else if (out_bytes != frames[index].expected) fail($sformatf("frame %0d data differs", id));
     if (tuser != frames[index].expect_user) fail($sformatf("frame %0d tuser %0d", id, tuser));
+    mismatch_index = index;
+    mismatch_cycle = cycle;
     if (frames[index].expect_mismatch) mismatches_expected++;
     if (frames[index].expect_user) errors_expected++;
 
@@ -396,6 +407,7 @@ module crs_egress_tb;
     frame.hold = held;
     frame.plen = 0;
     frame.tag = 0;
+    frame.vlan = 0;
     frame.error = error;
     frame.fast = fast;
     frame.queued = 0;
@@ -430,35 +442,48 @@ module crs_egress_tb;
     return pages * PAGE_BYTES - 4;
   endfunction
 
-  // The tag goes after SA and carries the LSDU size of a frame of size bytes.
+  // The tag goes after SA, or after a VLAN tag, and carries the LSDU size of a frame of size
+  // bytes, which counts from the path word to the end of the tagged frame.
   function automatic void insert_tag(ref byte unsigned result[$], input byte unsigned data[$],
-                                     input int count, input int size, input int id);
+                                     input int count, input int size, input int id,
+                                     input bit vlan = 0);
     bit [11:0] lsdu;
-    lsdu = 12'(size - 8);
+    int at;
+    at   = vlan ? 16 : 12;
+    lsdu = 12'(size + 6 - (vlan ? 18 : 14));
     result.delete();
-    for (int b = 0; b < 12; b++) result.push_back(data[b]);
+    for (int b = 0; b < at; b++) result.push_back(data[b]);
     result.push_back(8'h89);
     result.push_back(8'h2F);
     result.push_back({4'd0, lsdu[11:8]});
     result.push_back(lsdu[7:0]);
     result.push_back(8'(id >> 8));
     result.push_back(8'(id));
-    for (int b = 12; b < count; b++) result.push_back(data[b]);
+    for (int b = at; b < count; b++) result.push_back(data[b]);
   endfunction
 
   // A ring frame passes as kept. An interlink frame gains a tag whose LSDU size comes from its
   // prediction when it cuts through and from its length when it is held, and a held frame that
   // does not fit its pages is dropped. A cut-through frame ends at its prediction when that falls
-  // inside what was kept, is padded to a longer prediction when it fits its pages, and otherwise
-  // ends where the queue ended it, without a mismatch.
-  task automatic add_ring_frame(int source, bit express, bit error, bit fast, int length, int plen);
+  // inside what was kept. When it fits its pages and is shorter than a longer prediction, it ends
+  // with its own last byte, or with padding to 60 bytes, as a mismatch. Otherwise it ends where
+  // the queue ended it, without a mismatch.
+  task automatic add_ring_frame(int source, bit express, bit error, bit fast, int length, int plen,
+                                input bit vlan = 0);
     frame_t frame;
     byte unsigned body[$];
     int kept;
+    int predicted;
     bit over;
     frame = new_frame(source, express, source == SOURCE_INTER && plen == 0, error, fast, length);
     frame.hold = 0;
     frame.plen = plen;
+    frame.vlan = vlan;
+    if (vlan) begin
+      frame.data[12] = 8'h81;
+      frame.data[13] = 8'h00;
+    end
+    predicted = (plen != 0 && plen < 60) ? 60 : plen;
     kept = kept_bytes(express);
     over = length > kept;
     body = frame.data[0:(over?kept : length)-1];
@@ -468,20 +493,20 @@ module crs_egress_tb;
       frame.expected = body;
     end else if (plen == 0) begin
       frame.dropped = error || over;
-      insert_tag(frame.expected, body, length, length, frame.id);
-    end else if (plen < body.size()) begin
+      insert_tag(frame.expected, body, length, length, frame.id, vlan);
+    end else if (predicted < body.size()) begin
       // A good frame that fits its pages and outruns its prediction is sent again, which
       // these tests leave out.
       if (!over) $fatal(1, "frame %0d fits its pages and is longer than its prediction", frame.id);
-      insert_tag(frame.expected, body, plen, plen, frame.id);
+      insert_tag(frame.expected, body, predicted, predicted, frame.id, vlan);
       frame.expect_user = 1;
       frame.expect_mismatch = 1;
     end else if (over) begin
-      insert_tag(frame.expected, body, kept, plen, frame.id);
+      insert_tag(frame.expected, body, kept, predicted, frame.id, vlan);
     end else begin
-      while (body.size() < plen) body.push_back(8'h00);
-      insert_tag(frame.expected, body, plen, plen, frame.id);
-      if (plen > length) begin
+      while (body.size() < 60) body.push_back(8'h00);
+      insert_tag(frame.expected, body, body.size(), predicted, frame.id, vlan);
+      if (predicted > body.size()) begin
         frame.expect_user = 1;
         frame.expect_mismatch = 1;
       end
@@ -590,6 +615,43 @@ module crs_egress_tb;
     end
   endtask
 
+  // Interlink frames shorter than their prediction at ring output A in both classes, plain and
+  // with a VLAN tag, among frames that meet their prediction and ring B frames. One express page
+  // keeps 60 bytes, so every express interlink frame fits its pages.
+  task automatic load_short_pred(int count);
+    bit express;
+    bit vlan;
+    int length;
+    int own;
+    int plen;
+    int pick;
+    add_ring_frame(SOURCE_INTER, 1, 0, 0, 60, 1500);
+    add_ring_frame(SOURCE_INTER, 1, 0, 0, 40, 100, 1);
+    add_ring_frame(SOURCE_INTER, 0, 0, 0, 59, 61);
+    add_ring_frame(SOURCE_INTER, 0, 0, 0, 300, 1500, 1);
+    add_ring_frame(SOURCE_INTER, 1, 0, 0, 30, 60);
+    add_ring_frame(SOURCE_INTER, 0, 1, 0, 80, 200);
+    for (int k = 0; k < count; k++) begin
+      express = $urandom_range(1) == 0;
+      vlan = $urandom_range(1) == 0;
+      if ($urandom_range(4) == 0) begin
+        add_ring_frame(SOURCE_B, express, $urandom_range(7) == 0, $urandom_range(1) == 0,
+                       60 + $urandom_range(express ? 0 : 400), 0, vlan);
+        continue;
+      end
+      length = express ? 24 + $urandom_range(36) : 24 + $urandom_range(1400);
+      own = length < 60 ? 60 : length;
+      pick = $urandom_range(3);
+      case (pick)
+        0: plen = own;
+        1: plen = 1500;
+        default: plen = own + 1 + $urandom_range(MAX_FRAME - own - 1);
+      endcase
+      add_ring_frame(SOURCE_INTER, express, $urandom_range(7) == 0, $urandom_range(3) == 0, length,
+                     plen, vlan);
+    end
+  endtask
+
   // Tagged ring frames and interlink frames at the host output on both sides of their class's
   // reserved pages.
   task automatic load_cut_pages_host(int count);
@@ -678,6 +740,12 @@ module crs_egress_tb;
         maxf_normal = 12'd100;
         maxf_express = 12'd60;
         load_cut_pages_host(300);
+      end
+      "short_pred": begin
+        mode = READY_ALWAYS;
+        out_port = RING_PORT;
+        maxf_express = 12'd60;
+        load_short_pred(240);
       end
       "cut_pages_large": begin
         mode = READY_RANDOM;
