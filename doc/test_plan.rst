@@ -107,7 +107,11 @@ Features and their tests
        last kept byte leave unpadded and count no ``PRED_MISMATCH``)
    * - egress editing and prediction (Egress editing)
      - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``,
-       ``top maxf_cut_normal``, ``top maxf_cut_past_prediction``
+       ``top maxf_cut_normal``, ``top maxf_cut_past_prediction``, ``egress short_pred``
+       (interlink frames of both classes, plain and VLAN-tagged, that end short of their
+       prediction leave ring output A at their own length, or padded to 60 bytes, plus the tag,
+       with ``tuser`` set and ``PRED_MISMATCH`` counted, also with ``MAXF_EXP`` at 60 and a
+       prediction of 1,500)
    * - errors (Errors, Truncation)
      - ``top errors``, ``top oversize_class``, ``top trunc_counts``
    * - supervision rounds, frames and host injection (Supervision, Host frames)
@@ -698,6 +702,10 @@ excluded. ``make coverage`` prints the hits of each.
    * - ``c_marked_end``
      - ``crs_egress_editor_checker``
      - the editor sends the last beat of a frame marked as ended at its reserved pages
+   * - ``c_short_own_end``, ``c_short_padded``
+     - ``crs_egress_editor_checker``
+     - a frame that gains a tag ends short of its prediction, at its own last byte of 60 or more,
+       and after padding to 60 bytes
    * - ``c_stash_insert``, ``c_stash_hit``
      - ``crs_history_checker``
      - an op puts a history entry into the stash, and an op finds its entry there
