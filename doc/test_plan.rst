@@ -107,7 +107,8 @@ Features and their tests
        last kept byte leave unpadded and count no ``PRED_MISMATCH``)
    * - egress editing and prediction (Egress editing)
      - ``top pred_mismatch``, ``top latency_inter_ring``, ``top host_short_inter``,
-       ``top maxf_cut_normal``, ``top maxf_cut_past_prediction``
+       ``top maxf_cut_normal``, ``top maxf_cut_past_prediction``, ``top express_short_pred``
+       (express frames shorter than their prediction end at their own last byte)
    * - errors (Errors, Truncation)
      - ``top errors``, ``top oversize_class``, ``top trunc_counts``
    * - supervision rounds, frames and host injection (Supervision, Host frames)
@@ -155,8 +156,8 @@ Features and their tests
      - ``top cov_ring_b_errors``, ``top cov_reboot_host``
    * - express latency bound (Express latency bound)
      - ``top express_latency``, ``top express_latency_60``, ``top express_worst`` (the bound's
-       terms realized at one output), ``top express_priority`` (strict priority),
-       ``top express_priority_all``
+       terms realized at one output), ``top express_short_pred`` (``M_i`` of frames shorter than
+       their prediction), ``top express_priority`` (strict priority), ``top express_priority_all``
    * - counters under load, read in time and across reset (Counter timing, Registers, Clock and
        reset)
      - ``top counters_storm``, ``top counters_reset``, ``top counters_load``, ``top trunc_counts``,
@@ -427,6 +428,25 @@ frame is the last one served. The test fails when:
   more below it, so that one more normal frame ahead of an express frame could go unseen;
 * the host output starts a normal frame while an express frame is surely queued, or meets fewer
   such choices than the rounds' 108 express frames.
+
+``express_short_pred`` checks that a frame shorter than its prediction takes no more than its
+``M_i`` at a ring output. ``MAXF_EXP`` is 60, so one page holds an express frame. Policer 0 (sigma
+925 bytes, rho 0.005 byte per cycle, C at line rate) polices an express rule for interlink IPv4
+frames to A, and policer 1, with the same values, one for ring B PTP frames to A. The interlink
+sends twelve 60-byte frames back to back whose IPv4 total length of 1,486 predicts 1,500 bytes,
+and from 2,700 cycles later ring B sends four 60-byte tagged frames 600 cycles apart. A takes
+every beat. The test works out from the policer values how many frames each policer passes
+(11 and 4) and fails when:
+
+* an interlink frame leaves A other than as 66 bytes with ``tuser`` set (90 wire bytes, its
+  ``M_i``), or a ring frame other than whole and good;
+* A does not carry exactly the frames the policers passed, or ``PRED_MISMATCH`` of A differs from
+  the interlink frames passed;
+* a flow's latency at A exceeds its ``D_i`` (7,339 cycles for the ring flow, with ``M_i`` of 90 for
+  the interlink flow).
+
+On the editor that padded such a frame to its prediction, each interlink frame left A as 1,506
+bytes, and the ring frames left A up to 14,059 cycles after their byte 0.
 
 ``cls_random_police`` draws rules as ``cls_random`` does, with the police action on about half of
 them and random (sigma, rho, C) on most of their policers. The first policed rule of each round keeps

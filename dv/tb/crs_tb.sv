@@ -1001,6 +1001,7 @@ module crs_tb;
   `include "crs_tb_express_worst.svh"
   `include "crs_tb_sweep.svh"
   `include "crs_tb_host.svh"
+  `include "crs_tb_short_pred.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task

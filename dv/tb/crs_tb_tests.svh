@@ -1543,6 +1543,7 @@ task automatic run_test(string name, output bit found);
     "maxf_cut_normal": test_maxf_cut_normal();
     "maxf_cut_express": test_maxf_cut_express();
     "maxf_cut_past_prediction": test_maxf_cut_past_prediction();
+    "express_short_pred": test_express_short_pred();
     "aging": test_aging();
     "host_da_own": test_host_da_own();
     "host_short_inter": test_host_short_inter();
