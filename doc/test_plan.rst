@@ -432,11 +432,11 @@ frame is the last one served. The test fails when:
 ``express_short_pred`` checks that a frame shorter than its prediction takes no more than its
 ``M_i`` at a ring output. ``MAXF_EXP`` is 60, so one page holds an express frame. Policer 0 (sigma
 925 bytes, rho 0.005 byte per cycle, C at line rate) polices an express rule for interlink IPv4
-frames to A, and policer 1, with the same values, one for ring B PTP frames to A. The interlink
-sends twelve 60-byte frames back to back whose IPv4 total length of 1,486 predicts 1,500 bytes,
-and from 2,700 cycles later ring B sends four 60-byte tagged frames 600 cycles apart. A takes
-every beat. The test works out from the policer values how many frames each policer passes
-(11 and 4) and fails when:
+frames to A, and policer 1, with the same values, one for ring B PTP frames to A. After one frame
+that makes its SA a proxy, the interlink sends twelve 60-byte frames back to back whose IPv4 total
+length of 1,486 predicts 1,500 bytes, and from 2,700 cycles later ring B sends four 60-byte tagged
+frames 600 cycles apart. A takes every beat. The test works out from the policer values how many
+frames each policer passes (11 and 4) and fails when:
 
 * an interlink frame leaves A other than as 66 bytes with ``tuser`` set (90 wire bytes, its
   ``M_i``), or a ring frame other than whole and good;
@@ -445,8 +445,9 @@ every beat. The test works out from the policer values how many frames each poli
 * a flow's latency at A exceeds its ``D_i`` (7,339 cycles for the ring flow, with ``M_i`` of 90 for
   the interlink flow).
 
-On the editor that padded such a frame to its prediction, each interlink frame left A as 1,506
-bytes, and the ring frames left A up to 14,059 cycles after their byte 0.
+The traffic after that first frame holds no normal frame and no frame longer than its prediction, so
+nothing is sent again. ``D_i`` is therefore taken without the doubling that Express latency bound
+gives for such frames, which makes it the tighter bound.
 
 ``cls_random_police`` draws rules as ``cls_random`` does, with the police action on about half of
 them and random (sigma, rho, C) on most of their policers. The first policed rule of each round keeps

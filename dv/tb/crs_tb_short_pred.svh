@@ -111,6 +111,8 @@ task automatic test_express_short_pred();
   install_policer(1, SHORT_SIGMA, SHORT_RHO, LINE_RATE);
 
   // D of each flow, with M_i of one page for both
+  // No frame here is longer than its prediction, so none is sent again, and D is taken without the
+  // doubling for such frames.
   express_flows.delete();
   short_flow(0, PORT_INTER, "interlink", 1);
   short_flow(1, PORT_B, "ring B", 0);
