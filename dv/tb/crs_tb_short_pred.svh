@@ -50,15 +50,14 @@ function automatic int short_passed(int count, int wire_bytes, real period);
   real rate[2];
   real depth[2];
   int passed;
-  depth = '{real'(SHORT_SIGMA), 1566.0};
-  rate = '{real'(SHORT_RHO) / 65536.0, real'(LINE_RATE) / 65536.0};
-  level = depth;
+  depth  = '{real'(SHORT_SIGMA), 1566.0};
+  rate   = '{real'(SHORT_RHO) / 65536.0, real'(LINE_RATE) / 65536.0};
+  level  = depth;
   passed = 0;
   for (int k = 0; k < count; k++) begin
     for (int b = 0; b < 2; b++)
-      if (level[b] > -140.0 * rate[b] && level[b] <= 140.0 * rate[b])
-        fail($sformatf("policer level %0.2f at frame %0d is too close to zero to call", level[b],
-                       k));
+    if (level[b] > -140.0 * rate[b] && level[b] <= 140.0 * rate[b])
+      fail($sformatf("policer level %0.2f at frame %0d is too close to zero to call", level[b], k));
     if (level[0] > 0.0 && level[1] > 0.0) begin
       passed++;
       for (int b = 0; b < 2; b++) level[b] -= real'(wire_bytes);
@@ -80,7 +79,7 @@ task automatic test_express_short_pred();
   int pages;
   int reserved;
   proxy = proxy_mac(40);
-  node  = node_mac(40);
+  node = node_mac(40);
   classifier_checks = 1;
   set_mode(1, 1);
   reg_write(`CRS_REG_NET_ID, 32'd0);
@@ -98,7 +97,7 @@ task automatic test_express_short_pred();
 
   // Interlink IPv4 and ring PTP, each express and policed, to A only
   value = 0;
-  mask  = 0;
+  mask = 0;
   match_etype(value, mask, 16'h0800);
   match_ingress(value, mask, PORT_INTER);
   install_rule(0, value, mask, action_of(4'b0001, 1, 0, 0, 0, 1));
@@ -138,8 +137,20 @@ task automatic test_express_short_pred();
   short_inter_sent.delete();
   short_ring_sent.delete();
   for (int k = 0; k < SHORT_FRAMES; k++) begin
-    frame = make_frame(UNKNOWN_2, proxy, SHORT_LENGTH, 16'h0800, 0, 0, 0, NET_ID, 0, 16'h6005, 0,
-                       SHORT_PREDICTION - SHORT_LENGTH);
+    frame = make_frame(
+        UNKNOWN_2,
+        proxy,
+        SHORT_LENGTH,
+        16'h0800,
+        0,
+        0,
+        0,
+        NET_ID,
+        0,
+        16'h6005,
+        0,
+        SHORT_PREDICTION - SHORT_LENGTH
+    );
     short_inter_sent.push_back(frame);
     send(PORT_INTER, frame, 0, short_start);
   end
@@ -157,13 +168,17 @@ endtask
 function automatic int short_source(bytes_t out, bit from_inter);
   bytes_t sent[$];
   int skip;
+  int at;
   bit same;
   sent = from_inter ? short_inter_sent : short_ring_sent;
   skip = from_inter ? SHORT_TAG : 0;
   foreach (sent[k]) begin
     if (out.size() < sent[k].size() + skip) continue;
     same = 1;
-    foreach (sent[k][i]) if (out[i < 12 ? i : i + skip] != sent[k][i]) same = 0;
+    foreach (sent[k][i]) begin
+      at = i < 12 ? i : i + skip;
+      if (out[at] != sent[k][i]) same = 0;
+    end
     if (same) return k;
   end
   return -1;
@@ -182,6 +197,7 @@ task automatic short_check(bit [47:0] proxy, bit [47:0] node);
   longint worst[2];
   int wire_bytes[2];
   int out_length[2];
+  int mismatch;  // counter index of PRED_MISMATCH at A
   int flow;
   int source;
   longint latency;
@@ -206,8 +222,11 @@ task automatic short_check(bit [47:0] proxy, bit [47:0] node);
     else continue;
     source = short_source(frames[f], flow == 0);
     if (source < 0) begin
-      fail($sformatf("A sent a %s frame of %0d bytes that was never sent", express_flows[flow].name,
-                     frames[f].size()));
+      fail($sformatf(
+           "A sent a %s frame of %0d bytes that was never sent",
+           express_flows[flow].name,
+           frames[f].size()
+           ));
       continue;
     end
     if (flow == 0)
@@ -219,38 +238,56 @@ task automatic short_check(bit [47:0] proxy, bit [47:0] node);
     if (frames[f].size() > longest[flow]) longest[flow] = frames[f].size();
 
     if (frames[f].size() != out_length[flow])
-      fail($sformatf("%s frame %0d left A as %0d bytes, %0d expected", express_flows[flow].name,
-                     source, frames[f].size(), out_length[flow]));
+      fail($sformatf(
+           "%s frame %0d left A as %0d bytes, %0d expected",
+           express_flows[flow].name,
+           source,
+           frames[f].size(),
+           out_length[flow]
+           ));
     if (real'(frames[f].size() + 24) > express_flows[flow].work)
-      fail($sformatf("%s frame %0d took %0d wire bytes at A, over M_i of %0.0f",
-                     express_flows[flow].name, source, frames[f].size() + 24,
-                     express_flows[flow].work));
+      fail($sformatf(
+           "%s frame %0d took %0d wire bytes at A, over M_i of %0.0f",
+           express_flows[flow].name,
+           source,
+           frames[f].size() + 24,
+           express_flows[flow].work
+           ));
     if (errors[f] != (flow == 0))
-      fail($sformatf("%s frame %0d left A with tuser %0d", express_flows[flow].name, source,
-                     errors[f]));
+      fail($sformatf(
+           "%s frame %0d left A with tuser %0d", express_flows[flow].name, source, errors[f]));
   end
 
   for (int f = 0; f < 2; f++) begin
-    $display("EXPRESS_SHORT_PRED flow %s: %0d frames at A (%0d to %0d bytes), measured max %0d cycles, bound D %0d cycles",
-             express_flows[f].name, seen[f], shortest[f], longest[f], worst[f],
-             longint'($floor(express_flows[f].bound)));
+    $display("EXPRESS_SHORT_PRED flow %s: %0d frames at A (%0d to %0d bytes)",
+             express_flows[f].name, seen[f], shortest[f], longest[f]);
+    $display("  measured max %0d cycles, bound D %0.1f cycles", worst[f], express_flows[f].bound);
     if (seen[f] != want[f])
-      fail($sformatf("%0d %s frames at A, %0d passed by the policer", seen[f],
-                     express_flows[f].name, want[f]));
+      fail($sformatf(
+           "%0d %s frames at A, %0d passed by the policer", seen[f], express_flows[f].name, want[f]
+           ));
     if (real'(worst[f]) > express_flows[f].bound)
-      fail($sformatf("%s frames left A up to %0d cycles after their byte 0, over D of %0.1f",
-                     express_flows[f].name, worst[f], express_flows[f].bound));
+      fail($sformatf(
+           "%s frames left A up to %0d cycles after their byte 0, over D of %0.1f",
+           express_flows[f].name,
+           worst[f],
+           express_flows[f].bound
+           ));
   end
 
   // One mismatch per interlink frame that reached A
-  reg_read(12'(`CRS_REG_COUNTER + 4 * (`CRS_EV_OUT_BASE(PORT_A) + `CRS_EV_PRED_MISMATCH)), value);
+  mismatch = `CRS_EV_OUT_BASE(PORT_A) + `CRS_EV_PRED_MISMATCH;
+  reg_read(12'(`CRS_REG_COUNTER + 4 * mismatch), value);
   $display("PRED_MISMATCH[0] %0d, model %0d, interlink frames passed %0d", value,
-           u_model.count[`CRS_EV_OUT_BASE(PORT_A)+`CRS_EV_PRED_MISMATCH], want[0]);
+           u_model.count[mismatch], want[0]);
   if (value != want[0])
     fail($sformatf("PRED_MISMATCH[0] = %0d, %0d interlink frames passed", value, want[0]));
-  if (u_model.count[`CRS_EV_OUT_BASE(PORT_A)+`CRS_EV_PRED_MISMATCH] != want[0])
-    fail($sformatf("the model counts %0d PRED_MISMATCH at A, %0d interlink frames passed",
-                   u_model.count[`CRS_EV_OUT_BASE(PORT_A)+`CRS_EV_PRED_MISMATCH], want[0]));
+  if (u_model.count[mismatch] != want[0])
+    fail($sformatf(
+         "the model counts %0d PRED_MISMATCH at A, %0d interlink frames passed",
+         u_model.count[mismatch],
+         want[0]
+         ));
 endtask
 
 // verilator lint_on WIDTHEXPAND
