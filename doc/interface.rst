@@ -695,17 +695,17 @@ frame passed from ring to ring keeps its length, because its LSDU size is fixed.
 
 The LSDU size of an inserted tag comes from the stored length of a complete frame, or from the
 predicted length of a cut-through frame. Only the ring outputs insert a tag, so only they use a
-prediction. When a cut-through frame's tail disagrees with its prediction, the ring output counts
-``PRED_MISMATCH`` and:
+prediction. When a cut-through frame's tail disagrees with its prediction:
 
-* if the frame is longer, its output ends at the predicted length with ``tuser`` set, and when its
-  end arrives good the whole frame is sent again afterwards, complete, with the correct LSDU size;
-* if the frame is shorter, its output ends with the frame's own last byte, or with the last byte of
-  its zero padding when the frame holds fewer than 60 bytes, and that last beat has ``tuser`` set.
-  The output is never padded toward the prediction, so such a frame takes its output for no more
-  bytes than the frame itself (or 60) plus the inserted tag, whose LSDU size still comes from the
-  prediction. A prediction of 60 bytes covers every frame of 60 bytes or less, which is padded to
-  60 as usual and is no mismatch.
+* if the frame is longer, its output ends at the predicted length with ``tuser`` set and the ring
+  output counts ``PRED_MISMATCH``. When its end arrives good, the whole frame is sent again
+  afterwards, complete, with the correct LSDU size.
+* if the frame is shorter, its output ends with its own last byte, or with the last byte of its zero
+  padding when it holds fewer than 60 bytes, so a frame of ``L`` bytes leaves as
+  ``max(L, 60) + 6`` bytes. That last beat has ``tuser`` set, the ring output counts
+  ``PRED_MISMATCH``, and the tag keeps the predicted LSDU size. The output is never padded toward
+  the prediction. A prediction of 60 bytes covers every frame of 60 bytes or less, which is padded
+  to 60 as usual and is no mismatch.
 
 A frame that its queue ended at its reserved pages (see `Egress queues`_) is not sent again after
 its cut copy. When the queue ends it at or before the predicted length, it leaves as the queue
