@@ -89,15 +89,16 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make gates` | the routed netlist of each unit with a bench in `dv/gates/` (editor, crossbar, egress queue, ingress, register block, classifier, policers, history, node and proxy tables, lookup engine) against its RTL in Icarus, from X, under random traffic; `GATE_NETLIST=` with one `TOP=` takes another netlist, such as a unit's synthesized one | no |
 | `make gates-top` | the synthesized full netlist from X in Icarus, and beside it top-bench tests in Verilator on the same netlist flattened by Yosys into the cells' Liberty functions, without the bound checkers | no |
 
-CI prints one line per check and ends with `N passed, N failed`. The last full run, on the RTL of
-this release on an 8-core machine beside a layout, a gate-level run and the synthesis of the full
-design, took 56 minutes and ended with 318 passed and 1 failed. It passed lint, elab, formal,
-placement, all 262 tests and all 52 mutant rows (killed, proved equivalent or waived, with the
-planted p01 killed). Its coverage step failed because the new cover points `c_cut_sent` and
-`c_marked_end` were missing from the test plan. With them listed, `make coverage` passed on the same
-data (99.5% of lines, 99.3% of branches, every cover point hit). After that run only the test plan,
-the architecture notes, the design review, this README and the egress unit bench (its two outputs
-built from one loop, all 14 egress tests passing) changed. Test logs are in
+CI prints one line per check and ends with `N passed, N failed`. The last full run, on an 8-core
+machine beside a layout, a gate-level run and the synthesis of the full design, took 56 minutes and
+ended with 318 passed and 1 failed. It passed lint, elab, formal, placement, all 262 tests and all
+52 mutant rows (killed, proved equivalent or waived, with the planted p01 killed). Its coverage step
+failed because the new cover points `c_cut_sent` and `c_marked_end` were missing from the test plan.
+With them listed, `make coverage` passed on the same data (99.5% of lines, 99.3% of branches, every
+cover point hit). That run, and the figures of `make test`, `make coverage` and `make mutants`
+below, are of the RTL before the editor ended a cut-through frame shorter than its prediction at its
+own last byte. The editor, the reference model, the specification and the egress unit bench have
+changed since, and CI has not been run in full on them. Test logs are in
 `build/test/<bench>_<test>_<seed>/`, and tests listed in `dv/tests/known_issues.list` run without
 failing CI.
 
