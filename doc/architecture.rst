@@ -607,7 +607,7 @@ priority then holds at the wire and not only at the queue.
 
 Between two frames the output then idles for the descriptor read, the first data read and the
 editor. The egress unit testbench (``crs_egress_tb``, run by ``make test``) sees 7 to 20 idle
-cycles from a last beat to the next first beat when a frame is waiting, and up to 83 in its priority
+cycles from a last beat to the next first beat when a frame is waiting, and up to 39 in its priority
 tests, where a second dropped frame waits for the walker. These cycles cost no line rate. A MAC spends 64 cycles on
 preamble, FCS and gap after every frame, and even an output with no gap has 64 spare cycles in the
 224 of a 60-byte frame at line rate. The express bound covers them as well, because the 1,566 bytes
@@ -615,7 +615,7 @@ of one normal frame in ``theta_out`` include that overhead.
 
 A frame cut at a prediction shorter than its tail holds the output until the rest of its kept
 words has been taken from the queue, at the pace of its input. In the ring output tests of the
-egress testbench (``cut_pages_large``) the gap after such a frame reaches 1,729 cycles.
+egress testbench (``cut_pages_large``) the gap after such a frame reaches 1,840 cycles (seed 1).
 
 The specification gives a frame 50 cycles from its byte 23 to be queued when it cuts through, and
 96 cycles from its last byte when it is held. The pipeline stays inside both:

@@ -245,7 +245,7 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - The reference model decides queue admission exactly only at an output whose `tready` a test holds low, because it does not see frames leave. Elsewhere a near-full queue leaves the outcome open, and only the drop counters are checked against the missing frames. Its admission also assumes that a held output's head frame gives back at most two pages, which the specification does not state. `police_overlap` sends policed frames from all four inputs at once; about a quarter of its checks cannot be called within the specification's windows, and their outcome is taken from the outputs and only counted.
 - Counter reads under traffic are checked against the specification's counter timing bounds, with `TX_FRAMES` and `TX_ERR` counted from the output beats and the queue drops checked at the end of `counters_load`. `NODE_REFUSED` takes the 256-cycle bound of supervision ops for data frames too, because the bench cannot tell them apart. `PRED_MISMATCH`, `SUP_TX` and `SUP_RX` reads are only checked never to fall, `DROP_HELD_ERR` is bounded only in `trunc_counts`, no test that reads counters under traffic sends supervision frames, and interrupt status is bounded in the counter bench only. The counters' 480-cycle merge interval rests on the lookup issuing at most one op every other cycle and on the register read channel's pacing; both are asserted in simulation and not proved. A 32-bit wrap is driven in the counter bench for a byte counter only.
 - `express_worst` comes within 630 cycles of the express bound on every flow, so one more maximum normal frame ahead of an express frame breaks it, but its seeds 1 and 2 have the same timing (the seed changes payload bytes only), and its margin assumes that the output serves express frames from different inputs in arrival order, which the specification leaves free. The bound's case of a frame sent again after a prediction mismatch, which takes its output twice, is in the specification but no test builds it. The planted wrong frame choice (p01) is stopped first by the checker assertion `a_express_first`, so the test's own bound check failing it was shown in one run by hand without the checker. `express_priority_all` checks strict priority at every output, except the frame after an output's reset beat, and takes frames outside the model (supervision frames) as normal. Since the queued-by times of 50 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
-- An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops frames at its oversubscribed outputs beyond the oversubscription alone; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 83 cycles after a last beat (`egress priority` seed 2), past a MAC's gap. Minimum-size frames are not affected.
+- An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops frames at its oversubscribed outputs beyond the oversubscription alone; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 39 cycles after a last beat (`egress priority` seed 2). Minimum-size frames are not affected.
 - The model places history entries slot by slot only in `hist_stash_victim`, where relocation settles between frames. Elsewhere it counts a stash overwrite only within a set whose sources share all four rows, so an overflow across several sets is checked against the design only in `history stash_victim` and `hist_stash_victim`. Ties between entries of equal age are left free by the specification and not tested.
 - A seed fixes every value a test and its port models draw, but a test that waits for the design goes on at a cycle the design sets, so time-dependent results (policer refill in `cls_random_police`) can still move with latency; that test keeps one empty policer per round, on a rule with one field. `ring_768` reaches 8 of the stash's 8 entries under its present ring streams, with no overwrite and no margin, and needs up to about 470 s on a loaded machine (each test has 900 s).
 - Pending-twin losses occur naturally only when twins arrive within a frame time of each other. In the 768-source ring test the ring geometry keeps twins far apart, so the rule is exercised by the directed tests.
