@@ -1001,12 +1001,13 @@ module crs_tb;
   `include "crs_tb_express_worst.svh"
   `include "crs_tb_sweep.svh"
   `include "crs_tb_host.svh"
+  `include "crs_tb_pred_edges.svh"
 
   // TEST SELECTION
   // Each group of tests is started from an initial block of its own. Verilator inlines every task
   // a coroutine calls, so one dispatcher for all tests made a single C++ function too large to
   // compile in reasonable time.
-  localparam int TEST_GROUPS = 14;
+  localparam int TEST_GROUPS = 15;
   bit test_started;
   bit test_done;
   int test_missed;
@@ -1034,6 +1035,7 @@ module crs_tb;
   `CRS_TB_TEST_GROUP(g_group_express, run_express_test)
   `CRS_TB_TEST_GROUP(g_group_sweep, run_sweep_test)
   `CRS_TB_TEST_GROUP(g_group_host, run_host_test)
+  `CRS_TB_TEST_GROUP(g_group_pred, run_pred_test)
   `undef CRS_TB_TEST_GROUP
 
   initial begin
