@@ -245,32 +245,36 @@ ports each ring output carries half of that.
 Frames shorter than their prediction
 ------------------------------------
 
-The ``pred_short`` tests check every frame twice. The model checks it at the end of the test as
-usual, and the test itself checks it when the outputs have gone quiet, against the frame that
-Egress editing gives for it. The test works that frame out from the bytes it sent, with its own
-reading of Length prediction, and compares the whole output frame, ``tuser`` on its last beat, and
-the rise of ``PRED_MISMATCH`` and ``TX_ERR`` at every output. The first sequence number of each
-source is taken as it comes, because the model checks it within the freedom that supervision rounds
-leave, and every later frame must follow it by one, with the same number on A and B.
+The ``pred_short`` tests check every frame of the sources under test twice. The model checks it at
+the end of the test as usual, and the test itself checks it when the outputs have gone quiet,
+against the frame that Egress editing gives for it. The test works that frame out from the bytes it
+sent, with its own reading of Length prediction, and compares the whole output frame, ``tuser`` on
+its last beat, and the rise of ``PRED_MISMATCH`` and ``TX_ERR`` at every output. The first sequence
+number of each source is taken as it comes, because the model checks it within the freedom that
+supervision rounds leave. Every later frame must follow it by one, with the same number on A and B.
+Our own supervision frames leave a ring output in order with the host frames, because both enter at
+the host input, so each one seen in between adds one more to the step of a host frame.
 
-The cases are chosen so that the old and the new rule for short frames give different outputs:
+Most cases are chosen so that a short frame padded toward its prediction would leave the ring
+outputs longer than one ended at its own last byte:
 
-* one byte short, 1,440 bytes short (60 bytes predicted at 1,500 and 96 at 1,536), and frames of 24
-  and 40 bytes predicted past 60, for IPv4, IPv6, GOOSE, SV, PTP and 802.3 frames, plain and with a
-  VLAN tag, and ARP frames of 24 to 60 bytes, which its prediction of 60 covers;
-* frames of 60 bytes or less predicted at 60, and exact frames, which both rules treat alike;
+* one byte short, 1,440 bytes short (60 bytes predicted at 1,500 and 96 at 1,536), and 24 bytes
+  predicted at 100, for IPv4, IPv6, GOOSE, SV, PTP and 802.3 frames, plain and with a VLAN tag;
 * a short frame with a bad FCS, and multicast frames, whose host copy is padded to 60 only;
 * at a class maximum of 60 and of 100 (60 and 124 bytes kept), frames and predictions on both
   sides of the kept bytes, so that the queue ends some frames and the editor ends the others;
 * a burst of 16 frames back to back with ring frames from B among them at A, once with the outputs
   at line rate and once with a MAC's gap, so that each frame waits behind the one before.
 
+Frames of 60 bytes or less predicted at 60 (ARP frames of 24 to 60 bytes among them) and exact
+frames leave the same either way and are sent beside them.
+
 Host frames and interlink frames of unknown length are held until complete, so their tag takes
 the stored length whatever their length field says, and ``pred_short_held`` checks that.
 
 ``pred_short_bound`` sends 12 interlink frames of 60 bytes that claim 1,500, as one policed express
 flow to A, and 8 PTP frames from B as a second flow, beside 1,500-byte host frames and 100-byte ring
-frames that keep the normal queue of A full. A drains with a MAC's gap. ``MAXF_EXP`` is 60, so no
+frames that keep the normal queue of A busy. A drains with a MAC's gap. ``MAXF_EXP`` is 60, so no
 express frame can be sent again, and the bound takes ``M_i`` of 90 and 84 wire bytes and one
 1,566-byte normal frame. The test fails when an express frame at A is longer than ``M_i`` allows or
 a flow's measured maximum passes its ``D_i``.

@@ -7,6 +7,8 @@
 // from the frame as sent. The first sequence number of a source is taken as it comes, because a
 // supervision round may take numbers of this node at a time the specification leaves open, and
 // the model checks it within that freedom. Every later frame of the source must follow it by one.
+// Our supervision frames enter at the host input and leave a ring output in order with the host
+// frames, so each one seen in between adds one to the step of this node's own frames.
 localparam bit [47:0] EDGE_PROXY = 48'h0C_00_00_00_0E_01;
 localparam bit [47:0] EDGE_DA = 48'h0E_00_00_00_0E_02;  // unknown unicast
 localparam bit [15:0] EDGE_LENGTH_TYPE = 16'h0000;  // stands for an 802.3 length field
@@ -32,6 +34,7 @@ edge_item_t edge_items[$];
 bit edge_source[bit [47:0]];  // SAs whose frames are checked here
 int edge_seq[bit [47:0]];  // frames of each source sent to A and B so far
 bit [15:0] edge_seq_base[bit [47:0]];  // sequence number of each source's first frame
+int edge_rounds_seen[4];  // our supervision frames at each output since edge_start
 int edge_checked[4];  // output frames already looked at
 int edge_mismatch[4];  // PRED_MISMATCH expected since edge_start
 int edge_errors[4];  // TX_ERR expected since edge_start
@@ -255,6 +258,11 @@ function automatic bit [47:0] mac_at_bytes(bytes_t data, int offset);
   return mac;
 endfunction
 
+function automatic bit edge_round_frame(bytes_t frame);
+  return frame.size() >= 20 && mac_at_bytes(frame, 6) == OWN_MAC &&
+      {frame[12], frame[13]} == 16'h892F && {frame[18], frame[19]} == 16'h88FB;
+endfunction
+
 // Frames of the checked sources, leaving out our own supervision frames
 function automatic bit edge_mine(bytes_t frame);
   int at;
@@ -318,6 +326,7 @@ task automatic edge_start();
   edge_items.delete();
   edge_seq.delete();
   edge_seq_base.delete();
+  edge_rounds_seen = '{0, 0, 0, 0};
   edge_compared = 0;
   edge_next = 0;
 endtask
@@ -340,15 +349,18 @@ function automatic bit edge_same(int index, bytes_t frame, bit error);
 endfunction
 
 // The first frame of a source sets its base, and every later one must follow from it
-function automatic void edge_sequence(int index, bytes_t frame, string step);
+function automatic void edge_sequence(int index, bytes_t frame, string step, int port);
   bit [47:0] source;
   bit [15:0] seen;
   bit [15:0] wanted;
+  bit [15:0] step_count;
   if (edge_items[index].seq_at < 0) return;
   source = edge_items[index].source;
   seen = {frame[edge_items[index].seq_at], frame[edge_items[index].seq_at+1]};
-  if (!edge_seq_base.exists(source)) edge_seq_base[source] = seen - 16'(edge_items[index].seq_index);
-  wanted = edge_seq_base[source] + 16'(edge_items[index].seq_index);
+  step_count = 16'(edge_items[index].seq_index);
+  if (source == OWN_MAC) step_count += 16'(edge_rounds_seen[port]);
+  if (!edge_seq_base.exists(source)) edge_seq_base[source] = seen - step_count;
+  wanted = edge_seq_base[source] + step_count;
   if (seen != wanted)
     fail($sformatf("%s: %s carries sequence %0d, expected %0d", step, edge_items[index].name, seen,
                    wanted));
@@ -373,6 +385,7 @@ task automatic edge_check(string step);
   for (int p = 0; p < 4; p++) begin
     collect(p, frames, errors, firsts, epochs);
     for (int f = edge_checked[p]; f < frames.size(); f++) begin
+      if (edge_round_frame(frames[f])) edge_rounds_seen[p]++;
       if (!edge_mine(frames[f])) continue;
       found = -1;
       nearest = -1;
@@ -387,7 +400,7 @@ task automatic edge_check(string step);
       end
       if (found >= 0) begin
         edge_items[found].matched = 1;
-        edge_sequence(found, frames[f], step);
+        edge_sequence(found, frames[f], step, p);
         compared++;
       end else if (nearest >= 0) begin
         fail($sformatf(
@@ -645,7 +658,7 @@ endtask
 // EXPRESS BOUND BESIDE NORMAL TRAFFIC
 // Two policed express flows to A: 60-byte interlink IPv4 frames that claim 1,500 bytes, and
 // 60-byte PTP frames from B. Beside them, 1,500-byte host frames to A and B and 100-byte ring
-// frames from B keep A's normal queue full. MAXF_EXP is 60, so no express frame can be sent
+// frames from B keep A's normal queue busy. MAXF_EXP is 60, so no express frame can be sent
 // again, and no normal interlink frame reaches A. The bound therefore takes one 1,566-byte normal
 // frame and M_i of 90 and 84 bytes, with no doubled terms.
 task automatic test_pred_short_bound();
@@ -699,7 +712,8 @@ task automatic test_pred_short_bound();
     $display("express flow %0d (%s): M_i %0.0f, r_i %0.4f, bound D %0.1f cycles", f,
              express_flows[f].name, express_flows[f].work, express_flows[f].input_rate,
              express_flows[f].bound);
-  if (pages >= 64 - 1) fail($sformatf("express backlog of %0d pages does not fit the quota", pages));
+  if (pages >= u_model.quota_express - (edge_kept[1] + 4) / 64)
+    fail($sformatf("express backlog of %0d pages does not fit the quota", pages));
 
   // Normal traffic from the start, the interlink burst at t0 and the ring flow from t0 + 2,700
   start = cycle + 20;
