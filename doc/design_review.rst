@@ -113,7 +113,8 @@ A status of "open" means the covering test does not pass yet, and the README and
        predicted length with ``tuser`` low, so receivers accepted a truncated frame.
      - data corruption
      - A frame longer than predicted ends with ``tuser`` set and is sent again whole once its end
-       is good. A shorter one is padded and marked.
+       is good. A shorter one ends at its own last byte, padded to 60 bytes at most, and is
+       marked.
      - ``top pred_mismatch``
      - closed
    * - 14
@@ -775,9 +776,14 @@ written none of them, who worked the cases below through the RTL and in directed
        1,506 bytes, where ``M_i`` allows 90, so the bound of the other express flows at that output
        does not cover a frame whose length field claims more than its pages keep.
      - requirement missed
-     - Open. Work of one frame states the limit, and the README lists it as a known issue. A mend
-       would pad no further than the kept bytes.
-     - none
+     - Fixed. The editor ends such a frame with its own last byte, or with the last byte of its
+       padding to 60 bytes when it holds fewer, with ``tuser`` set and one ``PRED_MISMATCH``, and
+       never pads toward the prediction. The frame of the case now leaves as 66 bytes. Egress
+       editing states the new end, Work of one frame no longer carries the limit, and the README no
+       longer lists it. The next section reviews the mend.
+     - ``top express_short_pred``, ``egress short_pred``, ``top pred_short_all``,
+       ``top pred_short_held``, ``top pred_short_maxf``, ``top pred_short_burst``,
+       ``top pred_short_bound``, ``a_no_padding_past_frame``, ``a_short_ends_at_own_byte``
    * - The ingress notes derived the 73-cycle word wait by taking three owed cycles as the most that
        earlier frames add. Back-to-back frames behind a late decision keep the lag that decision
        cost, so at the asserted 40-cycle header wait a host first word can leave 50 to 53 cycles
@@ -797,3 +803,108 @@ written none of them, who worked the cases below through the RTL and in directed
      - none
      - None needed.
      - ``egress cut_pages``, ``top host_back_to_back``, ``top reset_mid_traffic``
+
+Review of the padding of frames shorter than their prediction
+-------------------------------------------------------------
+
+The editor now ends a cut-through frame whose tail falls short of its prediction with the frame's
+own last byte, or pads it to 60 bytes when it holds fewer, and marks that last beat with ``tuser``
+and ``PRED_MISMATCH``. It no longer pads toward the prediction. The mend, its specification and its
+tests were reviewed by a designer who had written none of them. We read all of
+``crs_egress_editor.v`` before and after the change, the cut mark of ``crs_egress_queue_writer.v``
+and the resend condition of ``crs_egress_queue_reader.v``, and in the specification Egress editing,
+Egress queues, Policers and Express latency bound. We also read the README, the queue and editor
+notes of the architecture notes, the output editing of the model, the new editor checker assertions
+and mutant rows, and the tests ``egress short_pred``, ``top express_short_pred`` and the five
+``top pred_short`` tests. We worked the cases below through the RTL by hand and searched the whole
+repository for text of the old rule.
+
+We ran ``egress short_pred`` (seeds 1 and 2), ``top express_short_pred`` and the five
+``top pred_short`` tests (seed 1) on main with the new tests merged, and all of them passed. In
+``top express_short_pred`` the 11 interlink frames that policer 0 passed left A as 66 bytes with
+``tuser`` set, ``PRED_MISMATCH`` of A read 11, and the interlink and ring flows measured 81 and 82 cycles
+against ``D_i`` of 7,505 and 7,339 cycles. In ``top pred_short_bound``, beside normal traffic, they
+measured 490 and 3,885 cycles against the same bounds. On a copy with the editor before the mend,
+``egress short_pred`` 1 and ``top express_short_pred`` 1 both stopped on the checker assertion
+``a_short_ends_at_own_byte``. With the new editor checker assertions turned into cover points in
+that copy, ``top express_short_pred`` failed on its own checks, with every interlink frame at A
+1,506 bytes long and the ring flow at 14,059 cycles against 7,339. Mutants m59 and m60 were both
+killed by ``egress short_pred`` 1. We did not run ``make synth``, ``make pnr``, ``make gates`` or
+the rest of the suite, and took the layout and synthesis figures of the README as given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 34 20
+
+   * - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - No fault found in the mended editor. The two ring outputs share one path and differ only in
+       LanId. The editor does not see the class, and the queue's cut mark alone tells it a frame
+       that ended at its reserved pages. The tag goes in after SA, or after a VLAN tag, so it has
+       left before any frame of 24 bytes or more ends. Frames of 24 to 59 bytes are padded to 60
+       and leave as 66 bytes. A prediction of 60 is met by every frame of 60 bytes or less. A frame
+       that ends exactly at its prediction keeps ``cut`` low on its last byte and ``ends_early``
+       low. A frame of 59 bytes gets one pad byte. A frame ended by the queue carries the mark on
+       its last word, which keeps ``ends_early`` low, and the writer's error sets ``tuser``. A
+       prediction inside the kept bytes still cuts the frame first. Held frames, host frames among
+       them, carry their stored length and never end early, and a resend copy is not checked. A
+       short frame with a bad FCS gets ``tuser`` and one mismatch. With ``tready`` low in
+       ``ST_PAD`` nothing moves until the output register is free, and the next frame's first word
+       waits until the last beat is accepted. For pass and removal edits ``short`` is unchanged,
+       and a frame passed from ring to ring keeps its length.
+     - none
+     - None needed.
+     - ``egress short_pred`` (output always ready), ``top pred_short_all``,
+       ``top pred_short_maxf``, ``top pred_short_burst`` (ring outputs at line rate or with a MAC's
+       gap), ``top pred_short_held``, ``a_short_ends_at_own_byte``, ``a_user_when_due``,
+       ``a_mismatch_when_due``
+   * - No new timing path of concern. ``short`` now compares the byte count with the constant 60
+       instead of a 12-bit length taken through the frame start multiplexer, and ``ends_early``
+       reuses the equality compare of ``cut`` and ends at the ``tuser`` and mismatch flops of the
+       output register. The 12-bit pad length register became one bit.
+     - none
+     - None needed.
+     - ``make synth TOP=crs_egress_editor``, ``make pnr TOP=crs_egress_editor`` (figures in the
+       README, not run in this review)
+   * - ``M_i`` of Work of one frame now holds for every express frame. Let ``k`` be
+       min(1,536, 64*q - 4), which is at least 60 because one page keeps 60 bytes. A passed frame
+       leaves with at most ``k`` bytes, and a frame whose tag is removed with at most ``k`` less 6,
+       padded to 60. A frame that gains a tag ends at the least of its own length, its prediction
+       and ``k``, is padded to 60 at most and gains 6 bytes. No copy takes more wire bytes at its
+       output than its policer charge ``w``. Only a frame sent again after a longer tail takes the
+       output twice, and Bound doubles its terms for that.
+     - none
+     - None needed.
+     - ``top express_short_pred``, ``top pred_short_bound``, ``a_no_padding_past_frame``
+   * - No text of the old rule is left in the specification, the README, the architecture notes,
+       the RTL or the model. What ``pad_len``, "padded to its prediction", "predicted length",
+       "exception" and "M_i holds only" still find is the prediction itself, the queue cut or the
+       new rule.
+     - none
+     - None needed.
+     - none
+   * - The README says that only documents and the egress unit bench changed after the last full
+       CI run. The editor, the model and the specification changed after it, and the new tests,
+       checker assertions and mutant rows m59 and m60 have had no CI run.
+     - documentation
+     - Open. The README must give a new full run, or say what changed after the last one.
+     - ``bash .ci/run``
+   * - No README figure gives the measured maximum of the new express latency cases beside their
+       bound, which the requirements ask for.
+     - documentation
+     - Open. A row for ``top express_short_pred`` and ``top pred_short_bound`` with their measured
+       maxima and ``D_i``, once they have run with the rest of the suite.
+     - ``top express_short_pred``, ``top pred_short_bound``
+   * - The test plan tells the history of the fault. It gives the lengths and latencies measured on
+       the editor that padded toward the prediction, and says its cases tell "the old and the new
+       rule" apart. A document should state what is true now.
+     - documentation
+     - Open. The figures belong in the commit message and the run records, and the cases can be
+       described by what they check.
+     - none
+   * - The plan review above still said that a frame shorter than its prediction is padded.
+     - documentation
+     - Fixed. Case 13 gives the present end of such a frame.
+     - none
