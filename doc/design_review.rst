@@ -901,8 +901,8 @@ the rest of the suite, and took the layout and synthesis figures of the README a
        the editor that padded toward the prediction, and says its cases tell "the old and the new
        rule" apart. A document should state what is true now.
      - documentation
-     - Open. The figures belong in the commit message and the run records, and the cases can be
-       described by what they check.
+     - Fixed. The test plan describes the cases by what they check, and the figures of the editor
+       that padded toward the prediction are in the commit messages only.
      - none
    * - The plan review above still said that a frame shorter than its prediction is padded.
      - documentation
