@@ -2013,7 +2013,6 @@ module crs_ref_model;
 
       if (is_ring(port) && out_port >= 2) begin
         out = flight[port].has_tag ? strip_tag(stored, flight[port].vlan) : stored;
-        while (out.size() < MIN_FRAME) out.push_back(8'h00);
         add_item(out_port, port, out, error || over, 0, group);
       end else if (is_ring(port) || out_port >= 2) begin
         // Interface, Egress editing: the interlink and host outputs pad to 60 bytes.

@@ -244,6 +244,7 @@ Each line is a feature not built yet, a missed target or a weakness, with its re
 - `top sup_walk_swap` relies on forty holder proxies keeping the walk below a colliding set while four interlink frames pass. It checks that both swaps through the stash happened, not that the first came before the walk reached the set's rows.
 - The supervision round checks loosen under traffic. A round settles only after output A has been idle for 200 cycles, so under constant traffic the sequence tolerances keep widening, and `sup_walk_epoch` runs its rounds 64 ticks apart for that reason. A proxy that changes within 600 cycles and two ticks of a round may or may not be in it, because the model forgets an aged proxy a few hundred cycles after the design does. The model takes round 0's proxy set when the reboot interval ends, so a test cannot predict the counters of proxies learned right after rounds start. Where a round's node frame was dropped, the check cannot tell which of the two rounds lost a proxy and credits either.
 - The reference model decides queue admission exactly only at an output whose `tready` a test holds low, because it does not see frames leave. Elsewhere a near-full queue leaves the outcome open, and only the drop counters are checked against the missing frames. Its admission also assumes that a held output's head frame gives back at most two pages, which the specification does not state. `police_overlap` sends policed frames from all four inputs at once; about a quarter of its checks cannot be called within the specification's windows, and their outcome is taken from the outputs and only counted.
+- The reference model passes an untagged ring frame shorter than 60 bytes to the interlink and host unpadded, where Egress editing pads every frame at those outputs to 60 bytes. No test sends such a frame, so the model and the design have not been compared on it.
 - Counter reads under traffic are checked against the specification's counter timing bounds, with `TX_FRAMES` and `TX_ERR` counted from the output beats and the queue drops checked at the end of `counters_load`. `NODE_REFUSED` takes the 256-cycle bound of supervision ops for data frames too, because the bench cannot tell them apart. `PRED_MISMATCH`, `SUP_TX` and `SUP_RX` reads are only checked never to fall, `DROP_HELD_ERR` is bounded only in `trunc_counts`, no test that reads counters under traffic sends supervision frames, and interrupt status is bounded in the counter bench only. The counters' 480-cycle merge interval rests on the lookup issuing at most one op every other cycle and on the register read channel's pacing; both are asserted in simulation and not proved. A 32-bit wrap is driven in the counter bench for a byte counter only.
 - `express_worst` comes within 630 cycles of the express bound on every flow, so one more maximum normal frame ahead of an express frame breaks it, but its seeds 1 and 2 have the same timing (the seed changes payload bytes only), and its margin assumes that the output serves express frames from different inputs in arrival order, which the specification leaves free. The bound's case of a frame sent again after a prediction mismatch, which takes its output twice, is in the specification but no test builds it. The planted wrong frame choice (p01) is stopped first by the checker assertion `a_express_first`, so the test's own bound check failing it was shown in one run by hand without the checker. `express_priority_all` checks strict priority at every output, except the frame after an output's reset beat, and takes frames outside the model (supervision frames) as normal. Since the queued-by times of 50 and 96 cycles are upper bounds, an egress that queues frames late but within them is not caught.
 - An output idles 7 to 20 cycles between frames while it chooses the next one after the last beat. A backlogged output whose sink takes bytes with no inter-frame gap loses about 5% of its rate, which is why `line_rate_all` drops frames at its oversubscribed outputs beyond the oversubscription alone; a MAC's gap of about 64 cycles hides it. A dropped or kept frame right behind another waits for the page walker, and an output then stayed idle up to 39 cycles after a last beat (`egress priority` seed 2). Minimum-size frames are not affected.
