@@ -894,8 +894,8 @@ the rest of the suite, and took the layout and synthesis figures of the README a
    * - No README figure gives the measured maximum of the new express latency cases beside their
        bound, which the requirements ask for.
      - documentation
-     - Open. A row for ``top express_short_pred`` and ``top pred_short_bound`` with their measured
-       maxima and ``D_i``, once they have run with the rest of the suite.
+     - Fixed. The README gives both tests' measured maxima beside their ``D_i``, from the CI run
+       that followed the mend.
      - ``top express_short_pred``, ``top pred_short_bound``
    * - The test plan tells the history of the fault. It gives the lengths and latencies measured on
        the editor that padded toward the prediction, and says its cases tell "the old and the new
