@@ -889,7 +889,8 @@ the rest of the suite, and took the layout and synthesis figures of the README a
        CI run. The editor, the model and the specification changed after it, and the new tests,
        checker assertions and mutant rows m59 and m60 have had no CI run.
      - documentation
-     - Open. The README must give a new full run, or say what changed after the last one.
+     - Fixed. The README gives the full CI run on the mended RTL and the one model line that
+       changed after it.
      - ``bash .ci/run``
    * - No README figure gives the measured maximum of the new express latency cases beside their
        bound, which the requirements ask for.

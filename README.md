@@ -90,15 +90,13 @@ The test command is `bash .ci/run`. It installs the Debian packages it needs (`t
 | `make gates-top` | the synthesized full netlist from X in Icarus, and beside it top-bench tests in Verilator on the same netlist flattened by Yosys into the cells' Liberty functions, without the bound checkers | no |
 
 CI prints one line per check and ends with `N passed, N failed`. The last full run, on an 8-core
-machine beside a layout, a gate-level run and the synthesis of the full design, took 56 minutes and
-ended with 318 passed and 1 failed. It passed lint, elab, formal, placement, all 262 tests and all
-52 mutant rows (killed, proved equivalent or waived, with the planted p01 killed). Its coverage step
-failed because the new cover points `c_cut_sent` and `c_marked_end` were missing from the test plan.
-With them listed, `make coverage` passed on the same data (99.5% of lines, 99.3% of branches, every
-cover point hit). That run, and the figures of `make test`, `make coverage` and `make mutants`
-below, are of the RTL before the editor ended a cut-through frame shorter than its prediction at its
-own last byte. The editor, the reference model, the specification and the egress unit bench have
-changed since, and CI has not been run in full on them. Test logs are in
+machine on the RTL that ends a cut-through frame shorter than its prediction at its own last byte,
+took 53 minutes and ended with 333 passed and 0 failed. It passed lint, elab, formal, placement, all
+271 tests, coverage (99.5% of lines, 99.4% of branches, every cover point hit) and all 57 mutant
+rows (48 killed, 7 proved equivalent and 2 waived, the four planted rows among the killed). The
+reference model then lost one line, its padding of untagged ring frames toward the interlink and host
+(see Known issues), and only the seven top tests of frames shorter than their prediction were run
+again after that. Test logs are in
 `build/test/<bench>_<test>_<seed>/`, and tests listed in `dv/tests/known_issues.list` run without
 failing CI.
 
@@ -158,7 +156,7 @@ Other figures, with the target that measured each:
 | history pipeline proof | no lost update under same-key contention and two keys in one set, bounded at depth 13 from any consistent table of 2 ways x 2 rows with a 2-entry stash; stash hit and relocation reached at step 6, insert at step 8, overflow at step 9, an answer after relocation at step 13; 21 to 100 s on 2 cores, with the table hash of this release (95 s in a loaded run) | `make formal` |
 | op issue waits | a header op issues within 40 cycles of byte 23 (bounded, depth 52) and a supervision op within 66 cycles of leaving its queue (bounded, depth 70), on the lookup arbiter and the supervision op merge with the ingress op queues modelled; no op is granted from a request sample it no longer presents | `make formal` |
 | node and proxy sweep row bound | a due row of a 2-row table with the walk and an 8-entry stash is finished within 16 cycles plus 5 per removal and 3 per hold cycle, with ops, table reads and idle slots free in every slot; bounded at depth 48 (24 clock cycles) | `make formal` |
-| line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,829 of 2,842) and 99.3% of branches (1,387 of 1,397) in all, every cover point of the test plan hit | `make coverage` |
+| line and branch coverage over every bench | every file of `rtl/` at 90% or more, 99.5% of lines (2,832 of 2,845) and 99.4% of branches (1,415 of 1,424) in all, every cover point of the test plan hit | `make coverage` |
 | Murphi models | duplicate discard, 1,017,711 states, and history pipeline, 844,604 states, no error | `make model` |
 
 Table placement, from `make placement`: 768 sources of each named population inserted one by one
