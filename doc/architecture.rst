@@ -544,12 +544,10 @@ pages after the first pass and is sent again at once, complete, with ``CRS_QW_RE
 The editor compares every frame that gains a tag, other than a resend, with the length in its
 descriptor, which is the prediction for a cut-through frame and the stored length for a held one. A
 longer frame is cut at that length with ``tuser`` set and the ``PRED_MISMATCH`` event, and its
-complete copy follows as above when its end arrives good. A shorter frame ends with its own last
-byte, or with the last zero of its padding when it holds fewer than 60 bytes, and that beat carries
-``tuser`` and the same event. A frame of 60 bytes or less against a prediction of 60 is no mismatch.
-The tag keeps the LSDU size of the prediction, but we never pad toward it, because the queue keeps
-only one class maximum of pages for the frame and the express bound counts no more than that at the
-output.
+complete copy follows as above when its end arrives good. A shorter frame ends as the
+specification's Egress editing gives it, at its own last byte or padded to 60 bytes. We never pad it
+toward the prediction, because the queue keeps only one class maximum of pages for the frame and the
+express bound counts no more than that at the output.
 
 A frame longer than its class maximum is ended with an error on the last word of its reserved
 pages. The writer marks that word (``CRS_BW_CUT`` in the buffer, ``CRS_QW_CUT`` toward the editor),

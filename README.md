@@ -127,8 +127,8 @@ Other figures, with the target that measured each:
 | express latency, three policed express flows of 60-byte frames (ring A, ring B, interlink) to the host output, normal traffic at line rate on every input | measured maximum 1,630, 1,490 and 1,486 cycles against a bound D of 10,979 cycles for each flow, no express drop | `make test` (`express_latency_60`) |
 | express latency, the same flows with 200-byte frames in bursts of three | measured maximum 3,236, 3,094 and 2,693 cycles against a bound D of 10,979 cycles for each flow, no express drop | `make test` (`express_latency`) |
 | express latency at its worst case: 1,536-byte normal frames at line rate from three inputs into the host output, which drains with a MAC's gap, and three express flows (ring A, ring B, interlink, sigma 925 bytes, rho 0.005 bytes per cycle, C at line rate, `MAXF_EXP` 60) whose full buckets reach the output 5 cycles after it chose a maximum normal frame, in three rounds | measured maximum 9,591 cycles for each flow against a bound D of 10,221 cycles, a margin of 630 cycles, less than the 4,160 cycles one more normal frame adds | `make test` (`express_worst`) |
-| express frames shorter than their prediction: 12 interlink frames of 60 bytes that claim 1,500 (IPv4 total length 1,486) as one policed express flow to ring output A with `MAXF_EXP` 60, and 4 PTP frames from ring B as a second express flow to A (sigma 925 bytes, rho 0.005 bytes per cycle, C at line rate), A always ready | the 11 interlink frames the policer passes leave A as 66 bytes with `tuser` set (`M_i` 90 wire bytes), `PRED_MISMATCH` 11; measured maximum 81 cycles (interlink flow) and 82 cycles (ring flow) against a bound D of 7,505.6 and 7,339.1 cycles | `make test` (`express_short_pred`) |
-| the same two kinds of express flow to A (12 interlink frames of 60 bytes that claim 1,500, and 8 PTP frames from ring B) beside 1,500-byte host frames and 100-byte ring frames that keep the normal queue of A busy, A draining with a MAC's gap | every express frame at A within its `M_i` (90 and 84 wire bytes), `PRED_MISMATCH` and `TX_ERR` of A 11 each; measured maximum 490 cycles (interlink flow) and 3,885 cycles (ring flow) against a bound D of 7,505.6 and 7,339.1 cycles | `make test` (`pred_short_bound`) |
+| express frames shorter than their prediction: 12 interlink frames of 60 bytes that claim 1,500 (IPv4 total length 1,486) as one policed express flow to ring output A with `MAXF_EXP` 60, and 4 PTP frames from ring B as a second express flow to A (sigma 925 bytes, rho 0.005 bytes per cycle, C at line rate), A always ready | the 11 interlink frames the policer passes leave A as 66 bytes with `tuser` set (`M_i` 90 wire bytes), `PRED_MISMATCH` 11; measured maximum 81 cycles (interlink flow) and 82 cycles (ring flow) against a bound D of 7,505.6 and 7,339.1 cycles, computed without the doubling for frames sent again, so tighter than the specification's | `make test` (`express_short_pred`) |
+| the same two kinds of express flow to A (12 interlink frames of 60 bytes that claim 1,500, and 8 PTP frames from ring B) beside 1,500-byte host frames and 100-byte ring frames that keep the normal queue of A busy, A draining with a MAC's gap | every express frame at A within its `M_i` (90 and 84 wire bytes), `PRED_MISMATCH` and `TX_ERR` of A 11 each; measured maximum 490 cycles (interlink flow) and 3,885 cycles (ring flow) against the same tighter bound D | `make test` (`pred_short_bound`) |
 | the same test against a copy of the design in which an output that has just sent an express frame chooses one normal frame ahead of the queued express frames (deliberate test bug p01 of `dv/mutants/planted.tsv`) | fails: the checker assertion `a_express_first` stops the run, and with the egress queue checker left out the test's own check measured 26,231 cycles for every flow against D of 10,221 | `make mutants` (p01), and one run by hand without the checker |
 | stale node and proxy entries read through the table windows with every input at its highest op rate (supervision frames at line rate on A and B, the interlink at line rate, the host at a byte per cycle) | removed at most 249 cycles (node) and 473 cycles (proxy) after their forget time, against the bounds of 24,700 and 48,400 cycles, never early | `make test` (`sweep_stale`) |
 | node and proxy sweep starved by relocation in every idle slot, back-to-back proxy walks and table reads, with frames on all four inputs | last of 16 watched proxies removed 5,618 and 5,672 cycles after expiry (seeds 1 and 2) against 23,600 for that load; the RTL before the sweep precedence removed only 7, 5 and 7 of 16 in that time (seeds 1 to 3) | `make test` (`lookup sweep_starve`) |
